@@ -1,0 +1,193 @@
+.. ============================================================================
+.. architecture.rst : Sunrise-ES microarchitecture and unit boundaries
+.. ============================================================================
+
+=====================================
+Sunrise-ES Microarchitecture
+=====================================
+
+1. Units
+========
+
+The block is built from eight units and a few shared pieces. After the
+ingress merge the pipeline never stalls, so every operation leaves each stage
+exactly one cycle after it entered. The units are listed in the following
+table.
+
+===============  ================================================================
+Module           Function
+===============  ================================================================
+sre_ingress      Record skid buffer, merge queue of raw beats, query slot limiter
+                 and credits, bank stamp, key extraction, filter and increments
+sre_hash         Six H3 indices in one stage, active matrices
+sre_heavy        Four sub-tables per bank, write window forwarding, decision,
+                 light operation, heavy half of a query, maintenance port
+sre_light        Two rows per bank, word forwarding, saturating add, tallies,
+                 light minimum of a query, maintenance port
+sre_query        Estimate, response FIFO, credit return
+sre_epoch        Bank state, timer and command swaps, deferral, drain,
+                 initialization clear, per-bank configuration and totals
+sre_export       Sweep of the handed-over bank, clear behind the sweep, zero
+                 counts, AXI4 write master, ring, interrupt events
+sre_csr          AXI4-Lite slave, shadow configuration, control, status,
+                 counters, interrupt
+===============  ================================================================
+
+The shared pieces are sre_ram_1r1w, sre_fifo, sre_skid_buffer and the header
+sre_defs.vh. Every array above 4,096 bits is an sre_ram_1r1w, which tiles the
+fakeregfile_128x64 macro and has a read latency of two cycles.
+
+2. Pipeline
+===========
+
+The stages are listed in the following table. A signal "at stage X" is the
+registered output of the stage before X.
+
+=====  ===========  =========================================================
+Stage  Unit         Work
+=====  ===========  =========================================================
+IN0    ingress      Skid buffer, merge queue of raw beats
+IN1    ingress      Bank stamp, key extraction, filter, increments
+HS     hash         Six indices
+HR     heavy        Read address to the four sub-tables of the stamped bank
+HM     heavy        Macro output, tile mux register
+HF     heavy        Window forwarding, key compares and tests
+HD     heavy        Decision
+HW     heavy        Bucket write, light operation register
+LR     light        Read address to both rows
+LM     light        Macro output, tile mux register
+LA     light        Window forwarding, saturating add, lost units, minimum
+LW     light        Word write, query result register
+QE     query        Estimate, response FIFO write
+=====  ===========  =========================================================
+
+An operation that leaves the ingress in cycle ``t`` (op outputs valid in
+``t``) has its indices valid in ``t + 1``, its light operation valid in
+``t + 6`` and its query result valid in ``t + 10``. The unit latencies are
+named in sre_defs.vh (SRE_HEAVY_LATENCY, SRE_LIGHT_LATENCY). Operations of a
+bank drain within SRE_DRAIN_CYCLES of the commit that closes it, after which
+no stage, write window or bypass of either unit holds an operation of that
+bank. Window entries age out by cycles, not by later writes.
+
+3. Unit Signals
+===============
+
+Signals are named from the view of the unit that drives them. Every pulse is
+one cycle wide. Multi-bank vectors are indexed by bank, bank ``b`` in the slice
+``[b*W +: W]``.
+
+3.1 Ingress to Hash
+-------------------
+
+The operation bus leaving IN1 is listed in the following table. Filtered
+records do not appear on it.
+
+=====================  =====  =================================================
+Signal                 Width  Description
+=====================  =====  =================================================
+op_valid               1      Operation valid
+op_query               1      Query (1) or record (0)
+op_bank                1      Stamped bank
+op_key                 128    Key
+op_count_mode          1      Count mode of the bank
+op_lambda_log2         3      λ log2 of the bank
+op_increment           16     Heavy increment
+op_units               11     Light units
+op_tag                 16     Query tag
+=====================  =====  =================================================
+
+The hash unit forwards the same bus one cycle later with the prefix
+``hs_`` and adds ``hs_heavy_index`` (4 x 11 bits, table ``t`` at ``[11t +: 11]``)
+and ``hs_light_index`` (2 x 16 bits).
+
+3.2 Heavy to Light
+------------------
+
+The light operation leaves HW registered, with the fields listed below.
+
+=====================  =====  =================================================
+Signal                 Width  Description
+=====================  =====  =================================================
+lop_valid              1      Operation valid (record or query)
+lop_query              1      Query
+lop_update             1      Record with a light update
+lop_bank               1      Stamped bank
+lop_count_mode         1      Count mode
+lop_index              32     Light indices, row ``r`` at ``[16r +: 16]``
+lop_units              36     Units to add (record units or eviction units)
+lop_rounding           6      ``64 · units - bytes`` in byte mode, zero otherwise
+lop_tag                16     Query tag
+lop_found              1      Query found its key
+lop_flag               1      Flag of the found bucket
+lop_vote_plus          36     vote_plus of the found bucket
+=====================  =====  =================================================
+
+For a query ``lop_index`` holds the query's own light indices.
+
+3.3 Light to Query
+------------------
+
+The query result leaves LW registered as ``qres_valid``, ``qres_bank``,
+``qres_count_mode``, ``qres_tag``, ``qres_found``, ``qres_flag``,
+``qres_vote_plus`` and ``qres_light_min`` (16 bits, in counter units). Records
+do not appear on it. The query unit reads the epoch number and generation of
+the bank from ``bank_epoch`` and ``bank_generation`` of the epoch manager and
+returns a credit to the ingress with ``rsp_credit_return`` at each response
+handshake.
+
+3.4 Epoch Manager
+-----------------
+
+The epoch manager drives the stamp (``stamp_bank``, ``stamp_key_mode``,
+``stamp_count_mode``, ``stamp_lambda_log2``), which changes at the commit edge,
+and ``init_done``. ``commit`` pulses in the first cycle of the new epoch, in
+which the stamp already shows the new bank. ``matrix_load`` pulses in the same
+cycle for an armed commit, and the hash unit loads the shadow matrices at the
+end of it, so an operation stamped before the commit is still hashed with the
+old matrices while the first operation of the new epoch reaches HS with the
+new ones. ``config_hold`` is high from the cycle in which a commit is decided
+(at the latest the cycle before ``commit``) through the ``commit`` cycle, and
+the CSR block accepts no shadow write while it is high. ``arm_clear`` pulses
+with an armed commit.
+
+The maintenance channel reaches the RAMs of both units through the epoch
+manager, which multiplexes its own initialization clear with the sweep of the
+export unit. Its signals are listed below.
+
+=====================  =====  =================================================
+Signal                 Width  Description
+=====================  =====  =================================================
+maint_bank             1      Bank of the access
+maint_all_banks        1      Write both banks (initialization)
+maint_heavy_rd_en      1      Read all four sub-tables at maint_rd_addr[10:0]
+maint_light_rd_en      1      Read both rows at maint_rd_addr
+maint_rd_addr          13     Read address
+maint_heavy_wr_en      1      Write zeros to all four sub-tables
+maint_light_wr_en      1      Write zeros to both rows
+maint_wr_addr          13     Write address
+heavy_maint_rd_data    1024   Sub-table ``t`` at ``[256t +: 256]``
+light_maint_rd_data    128    Row ``r`` at ``[64r +: 64]``
+=====================  =====  =================================================
+
+Read data is valid exactly SRE_MAINT_RD_LATENCY cycles after the read enable.
+The pipeline never addresses a bank while the maintenance channel owns it.
+
+3.5 Export Hand-over
+--------------------
+
+``export_start`` pulses with ``export_bank`` and the closed epoch's number,
+generation, key mode, count mode, λ log2 and totals (records, filtered,
+bytes, evictions). The export unit pulses ``export_done`` once the bank is
+cleared and the export, drop or failed completion has ended. The light tallies
+of each bank (``light_lost0``, ``light_lost1``, ``light_rounding``, 48 bits per
+bank) are read by the export unit and cleared by its ``tally_clear`` pulse.
+
+3.6 Statistics
+--------------
+
+Each unit reports its events to the CSR block and the epoch manager as pulses:
+``stat_record``, ``stat_filtered``, ``stat_query`` with ``stat_bank`` and
+``stat_length`` from the ingress, ``stat_eviction`` and ``stat_vplus_sat`` with
+``stat_heavy_bank`` from the heavy part, ``stat_light_sat`` from the light
+part, ``stat_deferred`` from the epoch manager, and ``stat_exported``,
+``stat_dropped`` and ``stat_export_error`` from the export unit.

@@ -1,0 +1,168 @@
+.. ============================================================================
+.. design_review.rst : design review findings and their coverage
+.. ============================================================================
+
+=====================================
+Sunrise-ES Design Review
+=====================================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who worked concrete
+cases through it. Each finding below was shown with a failing case and the
+plan was changed as stated. The coverage column names the test or run that
+shows the fix, and says so where that test is not yet written. The findings
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - DR-1
+     - Both ports saturated. A query accepted into a plain skid buffer waits
+       up to 16 cycles for its slot, so later records either overtake it or
+       queue behind it at about 6 records in 16. A query accepted without a
+       response credit lets a stalled response port block the records.
+     - Serious
+     - The slot limiter and the credit act at the query handshake. A query
+       issues within two cycles of acceptance, and each costs the record port
+       one cycle of ready.
+     - Test ``qry_saturated`` (100,000 cycles, order and rate) and
+       ``rsp_stall``. Not yet written.
+   * - DR-2
+     - Byte mode, λ = 2. A 100-byte flow is evicted by a 1,500-byte record.
+       The rows gain 2 units while the heavy part holds 1,500 bytes, so no
+       total in bytes or units matches.
+     - Serious
+     - A rounding tally per bank gains ``64u - b`` for every light update of
+       ``b`` bytes in ``u`` units, is exported, and the invariant is stated in
+       bytes with it.
+     - The top-level scoreboard checks the sum invariant of both rows on every
+       exported epoch in both count modes (all top-level tests). The formal
+       proof is not yet written.
+   * - DR-3
+     - Timer swaps on while software rewrites the matrices. A commit after
+       word 40 starts an epoch with a mix of old and new matrices.
+     - Serious
+     - Any shadow write clears an arm bit that software sets last. Only an
+       armed commit loads the shadow set and increments the generation, and
+       shadow writes are held off around the commit.
+     - Tests ``cfg_rewrite`` and ``cfg_commit_race``. Not yet written.
+   * - DR-4
+     - Data bursts get OKAY but the completion record gets SLVERR. The
+       producer index advances and software pairs a stale record with new
+       data.
+     - Serious
+     - On a completion error the producer index stays, the epoch and slot are
+       latched, a separate cause is raised, and the bank is still cleared.
+     - Test ``export_errors``. Not yet written.
+   * - DR-5
+     - Every record hits one bucket set at λ = 2 in byte mode. A bypass, a
+       36-bit add, a 41-bit compare and a select in one loop take about
+       2.6 ns before setup.
+     - Serious
+     - Tests are computed at HF on forwarded data, and the deciding operation
+       precomputes its successor's tests for each of its outcomes. The loop is
+       selection only.
+     - ``make synth`` with the heavy loop reported, and the one-bucket test at
+       λ = 2 in both count modes. Not yet run.
+   * - DR-6
+     - Byte mode, λ = 32, vote+ = 2^31 + 100. Truncated to 36 bits, λ times
+       vote+ is 3,200, so three records evict a flow of 2 GiB.
+     - Moderate
+     - The eviction compare keeps the full 41 bits.
+     - Reference model self-test case and test ``big_flow``. The top-level
+       test is not yet written.
+   * - DR-7
+     - A serial sweep needs two reads per heavy beat and eight per light beat,
+       so an export takes 32,800 cycles instead of about 8,200.
+     - Moderate
+     - The sweep reads all sub-tables and both rows in parallel, clears behind
+       the read, and the specification states the minimum epoch length.
+     - Test ``epoch_min_length``. Not yet written.
+   * - DR-8
+     - Reset falls after an AW and 20 W beats. The master forgets the burst
+       while the memory still waits for its beats.
+     - Moderate
+     - The reset of the block is also the reset of all bus interfaces and of
+       the memory behind them.
+     - Test ``reset_mid_export``. Not yet written.
+   * - DR-9
+     - Export disabled with timer swaps. No completion record gives the closed
+       epoch's total, so later boundaries cannot be placed.
+     - Moderate
+     - Each commit latches the closed epoch's number and totals in registers
+       and raises an epoch-closed cause.
+     - Test ``export_disabled``. Not yet written.
+   * - DR-10
+     - A swap from IPv4 5-tuple in packet mode to IPv6 /64 in byte mode while
+       a record waits in the merge queue. The record is filtered by the old
+       mode and counted in the new bank.
+     - Moderate
+     - The merge queue holds raw beats. Extraction, filter and increments are
+       applied after it, from the modes of the stamped bank.
+     - Test ``swap_in_flight``. Not yet written. Test ``key_modes`` changes
+       modes by command swap on a quiet port only.
+
+2. Second Review
+================
+
+A second reading of the plan and the requirements raised the cases below. The
+table gives the outcome on the design as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - SR-1
+     - The ring is full and an epoch waits for a slot when the driver clears
+       export enable and polls export busy. If enable is sampled only at the
+       hand-over, the epoch waits forever and every later swap defers. If the
+       driver then reprograms the ring, the waiting export can start between
+       the base, count and stride writes and write to a wrong address.
+     - Serious
+     - Enables and ring settings are latched when a slot is claimed. Clearing
+       export enable drops a waiting epoch, and a started export finishes.
+       Ring registers accept writes only while export is disabled and idle,
+       and answer SLVERR otherwise.
+     - Test ``ring_shutdown`` is in the test plan. Not yet written.
+
+3. Findings During Design
+=========================
+
+The reference model raised the case below while it was written from the
+specification. The plan was changed as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - DD-1
+     - λ = 2, each key in its own buckets except that F and G share the bucket
+       of sub-table 0. F installs in sub-table 0, G evicts it, and F returns
+       into its empty bucket of sub-table 1 with the flag clear. The estimate
+       of F is 1 for 2 records, so a flow that never saturated is
+       underestimated.
+     - Serious
+     - An install is flagged when any of the key's buckets in a lower
+       sub-table holds a set flag. Buckets never empty within an epoch, so
+       the bucket a key was evicted from stays flagged.
+     - Reference model self-test ``reinstall`` and its random runs, which
+       check that no unsaturated flow falls short. The heavy testbench and
+       the top-level tests compare the design with the model.
