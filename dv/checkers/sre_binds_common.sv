@@ -1,0 +1,44 @@
+// =============================================================================
+// sre_binds_common.sv : checker binds for the shared modules
+// =============================================================================
+
+bind sre_fifo sre_fifo_checker #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_sre_fifo_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
+);
+
+bind sre_skid_buffer sre_skid_buffer_checker #(
+    .WIDTH(WIDTH)
+) u_sre_skid_buffer_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data)
+);
+
+bind sre_ram_1r1w sre_ram_1r1w_checker #(
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH),
+    .ADDR_W(ADDR_W)
+) u_sre_ram_1r1w_checker (
+    .clk    (clk),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr)
+);
