@@ -327,9 +327,12 @@ the matrices of the epoch it is stamped with.
 ==========
 
 A query is one 144-bit beat on ``s_axis_qry``. Bits 127:0 hold the key, formed
-as in section 3.1 for the key mode of the epoch that is active when the query
-is accepted, and bits 143:128 hold a tag. A query is stamped with the active
-bank like a record and reads that bank. It changes no state.
+by software as in section 3.1 for the key mode of the active epoch, and bits
+143:128 hold a tag. The key is used as given. A query is stamped with the
+active bank when it leaves the merge queue, like a record, and reads that
+bank. It changes no state. The stamp can fall up to two cycles after the
+handshake, so a query accepted just before a swap can be evaluated in the new
+epoch, and the epoch field of its response tells which epoch answered it.
 
 8.1 Estimate
 ------------

@@ -1,0 +1,156 @@
+// =============================================================================
+// sre_hash_checker.sv : stage timing and index checks for sre_hash
+// =============================================================================
+
+module sre_hash_checker (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          matrix_load,
+    input logic [9727:0] shadow_matrix,
+    input logic          op_valid,
+    input logic          op_query,
+    input logic          op_bank,
+    input logic [ 127:0] op_key,
+    input logic          op_count_mode,
+    input logic [   2:0] op_lambda_log2,
+    input logic [  15:0] op_increment,
+    input logic [  10:0] op_units,
+    input logic [  15:0] op_tag,
+    input logic          hs_valid,
+    input logic          hs_query,
+    input logic          hs_bank,
+    input logic [ 127:0] hs_key,
+    input logic          hs_count_mode,
+    input logic [   2:0] hs_lambda_log2,
+    input logic [  15:0] hs_increment,
+    input logic [  10:0] hs_units,
+    input logic [  15:0] hs_tag,
+    input logic [  43:0] hs_heavy_index,
+    input logic [  31:0] hs_light_index
+);
+
+  localparam int COLUMNS = 76;
+  localparam int KEY_W = 128;
+  localparam int HEAVY_TABLES = 4;
+  localparam int HEAVY_IDX_W = 11;
+  localparam int LIGHT_ROWS = 2;
+  localparam int LIGHT_IDX_W = 16;
+  localparam int LIGHT_COLUMN_BASE = HEAVY_TABLES * HEAVY_IDX_W;
+
+  // ---------------------------------------------------------------------------
+  // Reference matrices and indices
+  // ---------------------------------------------------------------------------
+  // The model loads at the end of a matrix_load cycle, so the operation of
+  // that cycle is hashed with the columns that were active before the commit.
+  logic [KEY_W-1:0] model_column   [COLUMNS];
+  logic [     43:0] expected_heavy;
+  logic [     31:0] expected_light;
+  logic             past_rst_n;
+
+  function automatic logic column_parity(input logic [KEY_W-1:0] key,
+                                         input logic [KEY_W-1:0] column);
+    logic parity;
+    parity = 1'b0;
+    for (int bit_index = 0; bit_index < KEY_W; bit_index++) begin
+      parity ^= key[bit_index] & column[bit_index];
+    end
+    return parity;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    past_rst_n <= rst_n;
+    if (op_valid) begin
+      for (int t = 0; t < HEAVY_TABLES; t++) begin
+        for (int j = 0; j < HEAVY_IDX_W; j++) begin
+          expected_heavy[HEAVY_IDX_W*t+j] <= column_parity(op_key, model_column[HEAVY_IDX_W*t+j]);
+        end
+      end
+      for (int r = 0; r < LIGHT_ROWS; r++) begin
+        for (int j = 0; j < LIGHT_IDX_W; j++) begin
+          expected_light[LIGHT_IDX_W*r+j] <=
+              column_parity(op_key, model_column[LIGHT_COLUMN_BASE+LIGHT_IDX_W*r+j]);
+        end
+      end
+    end
+    for (int c = 0; c < COLUMNS; c++) begin
+      if (!rst_n) begin
+        model_column[c] <= '0;
+      end else if (matrix_load) begin
+        model_column[c] <= shadow_matrix[KEY_W*c+:KEY_W];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage timing
+  // ---------------------------------------------------------------------------
+  m_controls_known :
+  assume property (@(posedge clk) disable iff (!rst_n) !$isunknown({op_valid, matrix_load}))
+  else $error("sre_hash: unknown op_valid or matrix_load");
+
+  a_valid_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> hs_valid == $past(op_valid))
+  else $error("sre_hash: hs_valid is not op_valid delayed by one cycle");
+
+  a_fields_carried :
+  assert property (@(posedge clk) disable iff (!rst_n) hs_valid |-> hs_query == $past(
+      op_query
+  ) && hs_bank == $past(
+      op_bank
+  ) && hs_key == $past(
+      op_key
+  ) && hs_count_mode == $past(
+      op_count_mode
+  ) && hs_lambda_log2 == $past(
+      op_lambda_log2
+  ) && hs_increment == $past(
+      op_increment
+  ) && hs_units == $past(
+      op_units
+  ) && hs_tag == $past(
+      op_tag
+  ))
+  else $error("sre_hash: operation fields changed in the hash stage");
+
+  // ---------------------------------------------------------------------------
+  // Indices
+  // ---------------------------------------------------------------------------
+  a_heavy_index :
+  assert property (@(posedge clk) disable iff (!rst_n) hs_valid |-> hs_heavy_index == expected_heavy)
+  else $error("sre_hash: heavy indices %h, expected %h", hs_heavy_index, expected_heavy);
+
+  a_light_index :
+  assert property (@(posedge clk) disable iff (!rst_n) hs_valid |-> hs_light_index == expected_light)
+  else $error("sre_hash: light indices %h, expected %h", hs_light_index, expected_light);
+
+  c_load_with_op :
+  cover property (@(posedge clk) disable iff (!rst_n) matrix_load && op_valid);
+
+endmodule
+
+bind sre_hash sre_hash_checker u_sre_hash_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .matrix_load   (matrix_load),
+    .shadow_matrix (shadow_matrix),
+    .op_valid      (op_valid),
+    .op_query      (op_query),
+    .op_bank       (op_bank),
+    .op_key        (op_key),
+    .op_count_mode (op_count_mode),
+    .op_lambda_log2(op_lambda_log2),
+    .op_increment  (op_increment),
+    .op_units      (op_units),
+    .op_tag        (op_tag),
+    .hs_valid      (hs_valid),
+    .hs_query      (hs_query),
+    .hs_bank       (hs_bank),
+    .hs_key        (hs_key),
+    .hs_count_mode (hs_count_mode),
+    .hs_lambda_log2(hs_lambda_log2),
+    .hs_increment  (hs_increment),
+    .hs_units      (hs_units),
+    .hs_tag        (hs_tag),
+    .hs_heavy_index(hs_heavy_index),
+    .hs_light_index(hs_light_index)
+);

@@ -1,0 +1,120 @@
+// =============================================================================
+// sre_hash.v : H3 heavy and light indices with active matrices
+// =============================================================================
+`include "sre_defs.vh"
+
+module sre_hash (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                     matrix_load,
+    input wire [`SRE_MATRIX_W-1:0] shadow_matrix,
+
+    input wire                     op_valid,
+    input wire                     op_query,
+    input wire                     op_bank,
+    input wire [   `SRE_KEY_W-1:0] op_key,
+    input wire                     op_count_mode,
+    input wire [`SRE_LAMBDA_W-1:0] op_lambda_log2,
+    input wire [   `SRE_INC_W-1:0] op_increment,
+    input wire [ `SRE_UNITS_W-1:0] op_units,
+    input wire [   `SRE_TAG_W-1:0] op_tag,
+
+    output wire                                          hs_valid,
+    output wire                                          hs_query,
+    output wire                                          hs_bank,
+    output wire [                        `SRE_KEY_W-1:0] hs_key,
+    output wire                                          hs_count_mode,
+    output wire [                     `SRE_LAMBDA_W-1:0] hs_lambda_log2,
+    output wire [                        `SRE_INC_W-1:0] hs_increment,
+    output wire [                      `SRE_UNITS_W-1:0] hs_units,
+    output wire [                        `SRE_TAG_W-1:0] hs_tag,
+    output wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hs_heavy_index,
+    output wire [  `SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] hs_light_index
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam HEAVY_BITS = `SRE_HEAVY_TABLES * `SRE_HEAVY_IDX_W;
+  localparam LIGHT_BITS = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  reg                       hs_valid_reg;
+  reg                       hs_query_reg;
+  reg                       hs_bank_reg;
+  reg  [    `SRE_KEY_W-1:0] hs_key_reg;
+  reg                       hs_count_mode_reg;
+  reg  [ `SRE_LAMBDA_W-1:0] hs_lambda_log2_reg;
+  reg  [    `SRE_INC_W-1:0] hs_increment_reg;
+  reg  [  `SRE_UNITS_W-1:0] hs_units_reg;
+  reg  [    `SRE_TAG_W-1:0] hs_tag_reg;
+  reg  [`SRE_HASH_COLS-1:0] hash_bits_reg;
+
+  wire [`SRE_HASH_COLS-1:0] hash_bits;
+
+  // ---------------------------------------------------------------------------
+  // Active matrices and index bits
+  // ---------------------------------------------------------------------------
+  // A load takes effect at the end of the matrix_load cycle, so the operation
+  // presented in that cycle, stamped before the commit, still sees the old
+  // columns. Each index bit is a 128-input AND-XOR parity, and the reduction
+  // XOR maps to a balanced tree of seven XOR2 levels.
+  genvar column;
+  generate
+    for (column = 0; column < `SRE_HASH_COLS; column = column + 1) begin : g_column
+      reg [`SRE_KEY_W-1:0] column_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          column_reg <= {`SRE_KEY_W{1'b0}};
+        end else if (matrix_load) begin
+          column_reg <= shadow_matrix[column*`SRE_KEY_W+:`SRE_KEY_W];
+        end
+      end
+
+      assign hash_bits[column] = ^(op_key & column_reg);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Operation register
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hs_valid_reg <= 1'b0;
+    end else begin
+      hs_valid_reg <= op_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    hs_query_reg       <= op_query;
+    hs_bank_reg        <= op_bank;
+    hs_key_reg         <= op_key;
+    hs_count_mode_reg  <= op_count_mode;
+    hs_lambda_log2_reg <= op_lambda_log2;
+    hs_increment_reg   <= op_increment;
+    hs_units_reg       <= op_units;
+    hs_tag_reg         <= op_tag;
+    hash_bits_reg      <= hash_bits;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign hs_valid       = hs_valid_reg;
+  assign hs_query       = hs_query_reg;
+  assign hs_bank        = hs_bank_reg;
+  assign hs_key         = hs_key_reg;
+  assign hs_count_mode  = hs_count_mode_reg;
+  assign hs_lambda_log2 = hs_lambda_log2_reg;
+  assign hs_increment   = hs_increment_reg;
+  assign hs_units       = hs_units_reg;
+  assign hs_tag         = hs_tag_reg;
+  assign hs_heavy_index = hash_bits_reg[0+:HEAVY_BITS];
+  assign hs_light_index = hash_bits_reg[HEAVY_BITS+:LIGHT_BITS];
+
+endmodule
