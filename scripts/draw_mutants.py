@@ -16,16 +16,17 @@ import re
 import subprocess
 import sys
 
-# unit, file, share of the thirty mutants, test run against each mutant
+# unit, control and datapath lines drawn, test run against each mutant; a
+# unit's lines come from rtl/core/sre_<unit>.v and its sub-module files
 UNITS = [
-    ("ingress", "rtl/core/sre_ingress.v", 4, "top-mutant"),
-    ("hash",    "rtl/core/sre_hash.v",    2, "top-mutant"),
-    ("heavy",   "rtl/core/sre_heavy.v",   6, "heavy"),
-    ("light",   "rtl/core/sre_light.v",   4, "top-mutant"),
-    ("query",   "rtl/core/sre_query.v",   2, "top-mutant"),
-    ("epoch",   "rtl/core/sre_epoch.v",   4, "top-mutant"),
-    ("export",  "rtl/core/sre_export.v",  5, "top-mutant"),
-    ("csr",     "rtl/core/sre_csr.v",     3, "top-mutant"),
+    ("ingress", 2, 2, "top-mutant"),
+    ("hash",    0, 1, "top-mutant"),
+    ("heavy",   3, 3, "heavy"),
+    ("light",   2, 2, "top-mutant"),
+    ("query",   1, 1, "top-mutant"),
+    ("epoch",   2, 2, "top-mutant"),
+    ("export",  3, 2, "top-mutant"),
+    ("csr",     2, 2, "top-mutant"),
 ]
 
 # fixed operator list, tried in this order
@@ -54,21 +55,46 @@ CONTROL_WORDS = re.compile(
     r"commit|credit|full|empty|count|last|start|clear|match|evict|install")
 SKIP = re.compile(
     r"^\s*(//|`|module\b|endmodule|input\b|output\b|wire\b|reg\b|localparam\b|"
-    r"parameter\b|integer\b|genvar\b|generate|endgenerate|begin\b|end\b|else\b|"
-    r"\.\w+\s*\()")
+    r"parameter\b|integer\b|genvar\b|generate|endgenerate|begin\b|end\b|"
+    r"for\b|\.\w+\s*\()")
+
+
+RESET = re.compile(r"if\s*\(\s*!\s*rst_n\s*\)")
+CONSTANT = re.compile(r"^[{}`\w]*'[bdh][0-9a-fA-F_xz]+[}]*;$")
+NONBLOCKING = re.compile(r"^\s*[\w\[\]`:+\-*. ]+<=")
+BLOCKING = re.compile(r"(?<![<>=!])=(?!=)")
+
+
+def expression(code):
+    """Offset where the mutable expression of a statement starts."""
+    match = NONBLOCKING.match(code)
+    if match:
+        return match.end()
+    match = BLOCKING.search(code)
+    if match:
+        return match.end()
+    if re.search(r"\bif\s*\(", code):
+        return code.index("if")
+    return None
 
 
 def candidates(path):
     rows = []
     for number, text in enumerate(path.read_text().splitlines(), start=1):
-        if SKIP.match(text) or "assign" not in text and "<=" not in text \
-                and "=" not in text:
+        if SKIP.match(text):
             continue
-        code = text.split("//")[0]
+        code = text.split("//")[0].rstrip()
+        start = expression(code)
+        if start is None:
+            continue
+        head, tail = code[:start], code[start:]
+        if RESET.search(code) or CONSTANT.match(tail.replace(" ", "")):
+            continue
         for old, new in OPERATORS:
-            if old in code:
+            if old in tail:
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
-                rows.append((number, code.rstrip(), old, new, kind))
+                mutated = head + tail.replace(old, new, 1)
+                rows.append((number, code, mutated, kind))
                 break
     return rows
 
@@ -98,33 +124,32 @@ def main():
     existing = []
     if table.exists():
         existing = [r for r in table.read_text().splitlines()[1:] if r]
-    taken = {(r.split("\t")[1], r.split("\t")[3]) for r in existing}
     next_id = len(existing) + 1
     added = []
 
-    for unit, name, share, test in UNITS:
+    for unit, controls, datas, test in UNITS:
         if args.units and unit not in args.units:
             continue
         if any(r.split("\t")[1] == unit for r in existing):
             continue
-        path = pathlib.Path(name)
-        if not path.exists():
-            sys.exit(f"missing unit file {name}")
-        rows = candidates(path)
-        for kind, want in (("control", (share + 1) // 2),
-                           ("data", share // 2)):
-            pool = [f"{n}" for n, _, _, _, k in rows if k == kind]
+        paths = sorted(pathlib.Path("rtl/core").glob(f"sre_{unit}*.v"))
+        if not paths:
+            sys.exit(f"missing unit files of {unit}")
+        rows = {}
+        for path in paths:
+            for number, code, mutated, kind in candidates(path):
+                rows[f"{path}:{number}"] = (code, mutated, kind)
+        for kind, want in (("control", controls), ("data", datas)):
+            pool = [place for place, row in rows.items() if row[2] == kind]
             picked = shuffled(pool, f"{args.seed}-{unit}-{kind}")[:want]
             if len(picked) < want:
                 sys.exit(f"{unit}: only {len(picked)} {kind} lines")
-            for number in picked:
-                row = next(r for r in rows if str(r[0]) == number)
-                _, code, old, new, _ = row
-                text = code.strip()
+            for place in picked:
+                code, mutated, _ = rows[place]
+                name, number = place.split(":")
                 added.append("\t".join([
                     f"M{next_id:02d}", unit, name, number, kind,
-                    text, text.replace(old, new, 1), test]))
-                taken.add((unit, number))
+                    code.strip(), mutated.strip(), test]))
                 next_id += 1
 
     header = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
