@@ -56,7 +56,7 @@ design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_S
 # NAME_VFLAGS adds Verilator options and NAME_ARGS adds run-time arguments. The
 # run passes only when the simulation exits with status zero and prints a line
 # that reads PASS.
-TESTS ?= common ingress
+TESTS ?= common ingress epoch
 
 common_TOP     := tb_sre_common
 common_SOURCES := $(COMMON_SOURCES) \
@@ -72,6 +72,15 @@ ingress_SOURCES := rtl/core/sre_ingress.v \
                    dv/checkers/sre_ingress_checker.sv \
                    dv/checkers/sre_hash_checker.sv \
                    dv/unit/ingress/tb_sre_ingress.sv
+
+epoch_TOP     := tb_sre_epoch
+epoch_SOURCES := rtl/core/sre_epoch.v \
+                 rtl/core/sre_csr.v \
+                 dv/checkers/sre_epoch_checker.sv \
+                 dv/checkers/sre_csr_checker.sv \
+                 dv/unit/epoch/tb_sre_epoch.sv
+# the harness compares every value through one 64-bit check task
+epoch_VFLAGS  := -Wno-WIDTHEXPAND
 
 TEST_TIMEOUT ?= 3600
 

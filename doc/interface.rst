@@ -402,7 +402,9 @@ swap when the active epoch length has passed. An epoch length of zero disables
 the timer. After a request the timer stops until the next swap.
 
 A request commits the swap only when initialization has ended and the other
-bank has been exported or dropped and cleared. Otherwise the request waits,
+bank has been exported or dropped and cleared. A request that finds the other
+bank free commits two cycles later, and a request in between is absorbed.
+Otherwise the request waits,
 the deferred-swap counter increments once for it, and the swap-pending status
 bit is set. Further requests while one waits are absorbed, neither counted nor
 queued. A waiting swap commits as soon as the other bank is free.
@@ -430,10 +432,10 @@ clears the arm bit, so a set that is half written is never loaded. A commit
 without the arm bit keeps the active configuration and generation. Shadow
 writes are not accepted (AWREADY and WREADY stay low) while a commit is being
 decided and its configuration loaded, a window of at most four cycles, so a
-shadow write lands either wholly before or wholly after the load. A write that
-sets the arm bit in the cycle of a commit takes effect after the commit, so
-the commit samples the arm bit as it was and the bit stays set for the next
-commit.
+shadow write lands either wholly before or wholly after the load. The commit
+samples the arm bit in the cycle before the commit cycle. A write that sets
+the arm bit in the commit cycle takes effect after the commit and stays set
+for the next commit.
 
 The generation starts at zero after reset. The configuration after reset is
 key mode 0, packet mode, λ = 8, epoch length zero and all matrix words zero.
@@ -575,9 +577,12 @@ export-error counter.
 =============
 
 The registers are 32 bits wide at the byte addresses listed below. Reads of
-reserved bits return zero. A read or write of an address that is not listed
-returns SLVERR, and a write to a read-only register returns SLVERR and changes
-nothing.
+reserved bits return zero. A read or write of an address that is not listed or
+not word aligned returns SLVERR, and a write to a read-only register returns
+SLVERR and changes nothing. When a read and a write arrive together, the slave
+serves them one after the other in either order. A read of a CLOSED register
+within 16 cycles of a commit is answered once those 16 cycles have passed, so
+it always returns the final totals of the closed epoch.
 
 11.1 Register Map
 -----------------

@@ -1,0 +1,625 @@
+// =============================================================================
+// sre_csr.v : AXI4-Lite register block, counters and interrupt
+// =============================================================================
+`include "sre_defs.vh"
+
+module sre_csr (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [`SRE_CSR_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                2:0] s_axil_awprot,
+    input  wire                       s_axil_awvalid,
+    output wire                       s_axil_awready,
+    input  wire [               31:0] s_axil_wdata,
+    input  wire [                3:0] s_axil_wstrb,
+    input  wire                       s_axil_wvalid,
+    output wire                       s_axil_wready,
+    output wire [                1:0] s_axil_bresp,
+    output wire                       s_axil_bvalid,
+    input  wire                       s_axil_bready,
+    input  wire [`SRE_CSR_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                2:0] s_axil_arprot,
+    input  wire                       s_axil_arvalid,
+    output wire                       s_axil_arready,
+    output wire [               31:0] s_axil_rdata,
+    output wire [                1:0] s_axil_rresp,
+    output wire                       s_axil_rvalid,
+    input  wire                       s_axil_rready,
+    output wire                       swap_cmd,
+    output wire                       armed,
+    output wire [`SRE_KEY_MODE_W-1:0] shadow_key_mode,
+    output wire                       shadow_count_mode,
+    output wire [  `SRE_LAMBDA_W-1:0] shadow_lambda_log2,
+    output wire [               31:0] shadow_epoch_length,
+    output wire [  `SRE_MATRIX_W-1:0] shadow_matrix,
+    input  wire                       config_hold,
+    input  wire                       commit,
+    input  wire                       arm_clear,
+    input  wire                       init_done,
+    input  wire                       active_bank,
+    input  wire [`SRE_KEY_MODE_W-1:0] active_key_mode,
+    input  wire                       active_count_mode,
+    input  wire [  `SRE_LAMBDA_W-1:0] active_lambda_log2,
+    input  wire [               31:0] active_epoch_length,
+    input  wire [   `SRE_EPOCH_W-1:0] epoch_number,
+    input  wire [     `SRE_GEN_W-1:0] generation,
+    input  wire                       swap_pending,
+    input  wire [   `SRE_EPOCH_W-1:0] closed_epoch,
+    input  wire [   `SRE_TOTAL_W-1:0] closed_records,
+    input  wire [   `SRE_TOTAL_W-1:0] closed_filtered,
+    input  wire [   `SRE_BYTES_W-1:0] closed_bytes,
+    output wire                       export_enable,
+    output wire                       light_enable,
+    output wire [`SRE_AXI_ADDR_W-1:0] slot_base,
+    output wire [               31:0] slot_stride,
+    output wire [`SRE_RING_IDX_W-1:0] ring_count,
+    output wire [`SRE_AXI_ADDR_W-1:0] comp_base,
+    output wire [`SRE_RING_IDX_W-1:0] consumer_index,
+    output wire                       ring_reset,
+    input  wire [`SRE_RING_IDX_W-1:0] producer_index,
+    input  wire                       export_busy,
+    input  wire                       export_waiting,
+    input  wire                       ev_export_done,
+    input  wire                       ev_data_error,
+    input  wire                       ev_comp_error,
+    input  wire [   `SRE_EPOCH_W-1:0] fail_epoch,
+    input  wire [`SRE_RING_IDX_W-1:0] fail_slot,
+    input  wire                       stat_record,
+    input  wire                       stat_filtered,
+    input  wire                       stat_query,
+    input  wire                       stat_eviction,
+    input  wire                       stat_vplus_sat,
+    input  wire                       stat_light_sat,
+    input  wire                       stat_deferred,
+    input  wire                       stat_exported,
+    input  wire                       stat_dropped,
+    input  wire                       stat_export_error,
+    output wire                       irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam ADDR_W = `SRE_CSR_ADDR_W;
+  localparam DATA_W = 32;
+  localparam LENGTH_W = 32;
+  localparam IDX_W = `SRE_RING_IDX_W;
+  localparam IRQ_W = `SRE_IRQ_W;
+  localparam COUNTERS = `SRE_COUNTERS;
+  localparam COUNTER_W = `SRE_COUNTER_W;
+  localparam COUNTER_HIGH_W = COUNTER_W - DATA_W;
+  localparam COUNTER_SEL_W = 4;
+  localparam MATRIX_W = `SRE_MATRIX_W;
+  localparam MATRIX_INDEX_W = 9;
+  localparam MATRIX_LSB_W = MATRIX_INDEX_W + 5;
+  localparam SETTLE_W = 5;
+
+  // address ranges
+  localparam [ADDR_W-1:0] MATRIX_BASE = `SRE_REG_MATRIX_BASE;
+  localparam [ADDR_W-1:0] MATRIX_LAST = `SRE_REG_MATRIX_LAST;
+  localparam [ADDR_W-1:0] COUNTER_BASE = `SRE_REG_CNT_BASE;
+  localparam [ADDR_W-1:0] COUNTER_LAST = `SRE_REG_CNT_BASE + 8 * `SRE_COUNTERS - 4;
+
+  // register fields
+  localparam SLOT_ALIGN = 12;
+  localparam COMP_ALIGN = 6;
+  localparam [`SRE_LAMBDA_W-1:0] LAMBDA_LOG2_RESET = 3'd3;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = `SRE_DRAIN_CYCLES;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  // bus
+  reg                                bvalid_reg;
+  reg  [                        1:0] bresp_reg;
+  reg                                read_busy_reg;
+  reg  [                 ADDR_W-1:0] read_addr_reg;
+  reg                                rvalid_reg;
+  reg  [                 DATA_W-1:0] rdata_reg;
+  reg  [                        1:0] rresp_reg;
+  reg                                prefer_read_reg;
+  reg  [               SETTLE_W-1:0] settle_reg;
+
+  // control and shadow configuration
+  reg                                swap_cmd_reg;
+  reg                                armed_reg;
+  reg                                export_enable_reg;
+  reg                                light_enable_reg;
+  reg  [        `SRE_KEY_MODE_W-1:0] cfg_key_mode_reg;
+  reg                                cfg_count_mode_reg;
+  reg  [          `SRE_LAMBDA_W-1:0] cfg_lambda_log2_reg;
+  reg  [               LENGTH_W-1:0] cfg_epoch_length_reg;
+  reg  [               MATRIX_W-1:0] matrix_reg;
+
+  // ring
+  reg  [      DATA_W-SLOT_ALIGN-1:0] slot_base_lo_reg;
+  reg  [                 DATA_W-1:0] slot_base_hi_reg;
+  reg  [      DATA_W-SLOT_ALIGN-1:0] slot_stride_reg;
+  reg  [                  IDX_W-1:0] ring_count_reg;
+  reg  [      DATA_W-COMP_ALIGN-1:0] comp_base_lo_reg;
+  reg  [                 DATA_W-1:0] comp_base_hi_reg;
+  reg  [                  IDX_W-1:0] consumer_reg;
+  reg                                ring_reset_reg;
+
+  // interrupt
+  reg  [                  IRQ_W-1:0] irq_status_reg;
+  reg  [                  IRQ_W-1:0] irq_enable_reg;
+  reg                                irq_reg;
+
+  // counters
+  reg  [               COUNTERS-1:0] event_reg;
+  reg  [     COUNTERS*COUNTER_W-1:0] counter_reg;
+  reg  [COUNTERS*COUNTER_HIGH_W-1:0] counter_high_reg;
+
+  // ---------------------------------------------------------------------------
+  // Access arbitration
+  // ---------------------------------------------------------------------------
+  wire                               idle;
+  wire                               write_is_matrix;
+  wire                               write_is_shadow;
+  wire                               write_request;
+  wire                               write_fire;
+  wire                               read_fire;
+  wire                               unused_inputs;
+
+  assign idle = !bvalid_reg && !read_busy_reg && !rvalid_reg;
+
+  assign write_is_matrix = (s_axil_awaddr[1:0] == 2'b00) && (s_axil_awaddr >= MATRIX_BASE) &&
+      (s_axil_awaddr <= MATRIX_LAST);
+  assign write_is_shadow = write_is_matrix || (s_axil_awaddr == `SRE_REG_CFG_MODE) ||
+      (s_axil_awaddr == `SRE_REG_CFG_EPOCH_LEN);
+
+  // A shadow write waits while the epoch manager samples and loads the
+  // configuration, so it lands wholly before or after the load.
+  assign write_request = s_axil_awvalid && s_axil_wvalid && !(config_hold && write_is_shadow);
+
+  // Writes and reads alternate when both wait, so neither channel starves.
+  assign write_fire = rst_n && idle && write_request && !(s_axil_arvalid && prefer_read_reg);
+  assign read_fire = rst_n && idle && s_axil_arvalid && !(write_request && !prefer_read_reg);
+
+  // Protection and strobes carry no meaning in this block
+  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb};
+
+  // ---------------------------------------------------------------------------
+  // Write decode
+  // ---------------------------------------------------------------------------
+  reg                       write_ctrl;
+  reg                       write_irq_status;
+  reg                       write_irq_enable;
+  reg                       write_cfg_mode;
+  reg                       write_cfg_length;
+  reg                       write_slot_base_lo;
+  reg                       write_slot_base_hi;
+  reg                       write_slot_stride;
+  reg                       write_ring_count;
+  reg                       write_comp_base_lo;
+  reg                       write_comp_base_hi;
+  reg                       write_consumer;
+  reg                       write_ring;
+  reg                       write_mapped;
+  reg                       write_error;
+  wire                      write_ok;
+  wire [MATRIX_INDEX_W-1:0] write_matrix_index;
+  wire [  MATRIX_LSB_W-1:0] write_matrix_lsb;
+
+  always @(*) begin
+    write_ctrl         = 1'b0;
+    write_irq_status   = 1'b0;
+    write_irq_enable   = 1'b0;
+    write_cfg_mode     = 1'b0;
+    write_cfg_length   = 1'b0;
+    write_slot_base_lo = 1'b0;
+    write_slot_base_hi = 1'b0;
+    write_slot_stride  = 1'b0;
+    write_ring_count   = 1'b0;
+    write_comp_base_lo = 1'b0;
+    write_comp_base_hi = 1'b0;
+    write_consumer     = 1'b0;
+
+    case (s_axil_awaddr)
+      `SRE_REG_CTRL:          write_ctrl = 1'b1;
+      `SRE_REG_IRQ_STATUS:    write_irq_status = 1'b1;
+      `SRE_REG_IRQ_ENABLE:    write_irq_enable = 1'b1;
+      `SRE_REG_CFG_MODE:      write_cfg_mode = 1'b1;
+      `SRE_REG_CFG_EPOCH_LEN: write_cfg_length = 1'b1;
+      `SRE_REG_SLOT_BASE_LO:  write_slot_base_lo = 1'b1;
+      `SRE_REG_SLOT_BASE_HI:  write_slot_base_hi = 1'b1;
+      `SRE_REG_SLOT_STRIDE:   write_slot_stride = 1'b1;
+      `SRE_REG_RING_COUNT:    write_ring_count = 1'b1;
+      `SRE_REG_COMP_BASE_LO:  write_comp_base_lo = 1'b1;
+      `SRE_REG_COMP_BASE_HI:  write_comp_base_hi = 1'b1;
+      `SRE_REG_CONSUMER:      write_consumer = 1'b1;
+      default:                ;
+    endcase
+
+    write_ring = write_slot_base_lo || write_slot_base_hi || write_slot_stride ||
+        write_ring_count || write_comp_base_lo || write_comp_base_hi;
+    write_mapped = write_ctrl || write_irq_status || write_irq_enable || write_cfg_mode ||
+        write_cfg_length || write_ring || write_consumer || write_is_matrix;
+
+    // read-only and unmapped addresses, locked ring, consumer out of range
+    write_error = !write_mapped || (write_ring && (export_enable_reg || export_busy)) ||
+        (write_consumer && (s_axil_wdata >= {{(DATA_W - IDX_W) {1'b0}}, ring_count_reg}));
+  end
+
+  assign write_ok = write_fire && !write_error;
+
+  assign write_matrix_index = s_axil_awaddr[MATRIX_INDEX_W+1:2] - MATRIX_BASE[MATRIX_INDEX_W+1:2];
+  assign write_matrix_lsb = {write_matrix_index, 5'b00000};
+
+  // ---------------------------------------------------------------------------
+  // Write response
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bvalid_reg      <= 1'b0;
+      bresp_reg       <= `SRE_RESP_OKAY;
+      prefer_read_reg <= 1'b0;
+    end else begin
+      if (write_fire) begin
+        bvalid_reg <= 1'b1;
+        bresp_reg  <= write_error ? `SRE_RESP_SLVERR : `SRE_RESP_OKAY;
+      end else if (s_axil_bready) begin
+        bvalid_reg <= 1'b0;
+      end
+
+      if (write_fire) begin
+        prefer_read_reg <= 1'b1;
+      end else if (read_fire) begin
+        prefer_read_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control and shadow configuration
+  // ---------------------------------------------------------------------------
+  reg                     armed_next;
+  reg [`SRE_LAMBDA_W-1:0] write_lambda_log2;
+
+  // An arm write wins over arm_clear in the same cycle, since the commit that
+  // pulses arm_clear has already sampled the bit.
+  always @(*) begin
+    armed_next = armed_reg;
+    if (write_ok && write_ctrl && s_axil_wdata[`SRE_CTRL_ARM_BIT]) begin
+      armed_next = 1'b1;
+    end else if (write_ok && write_is_shadow) begin
+      armed_next = 1'b0;
+    end else if (arm_clear) begin
+      armed_next = 1'b0;
+    end
+  end
+
+  always @(*) begin
+    write_lambda_log2 = s_axil_wdata[`SRE_CFG_LAMBDA_LSB+:`SRE_LAMBDA_W];
+    if (write_lambda_log2 < `SRE_LAMBDA_LOG2_MIN) begin
+      write_lambda_log2 = `SRE_LAMBDA_LOG2_MIN;
+    end else if (write_lambda_log2 > `SRE_LAMBDA_LOG2_MAX) begin
+      write_lambda_log2 = `SRE_LAMBDA_LOG2_MAX;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      swap_cmd_reg         <= 1'b0;
+      armed_reg            <= 1'b0;
+      export_enable_reg    <= 1'b0;
+      light_enable_reg     <= 1'b0;
+      cfg_key_mode_reg     <= `SRE_KEY_MODE_V4_TUPLE;
+      cfg_count_mode_reg   <= `SRE_COUNT_PACKETS;
+      cfg_lambda_log2_reg  <= LAMBDA_LOG2_RESET;
+      cfg_epoch_length_reg <= {LENGTH_W{1'b0}};
+    end else begin
+      swap_cmd_reg <= write_ok && write_ctrl && s_axil_wdata[`SRE_CTRL_SWAP_BIT];
+      armed_reg    <= armed_next;
+
+      if (write_ok && write_ctrl) begin
+        export_enable_reg <= s_axil_wdata[`SRE_CTRL_EXPORT_EN_BIT];
+        light_enable_reg  <= s_axil_wdata[`SRE_CTRL_LIGHT_EN_BIT];
+      end
+
+      if (write_ok && write_cfg_mode) begin
+        cfg_key_mode_reg    <= s_axil_wdata[`SRE_CFG_KEY_MODE_LSB+:`SRE_KEY_MODE_W];
+        cfg_count_mode_reg  <= s_axil_wdata[`SRE_CFG_COUNT_MODE_BIT];
+        cfg_lambda_log2_reg <= write_lambda_log2;
+      end
+
+      if (write_ok && write_cfg_length) begin
+        cfg_epoch_length_reg <= s_axil_wdata;
+      end
+    end
+  end
+
+  // matrix words
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      matrix_reg <= {`SRE_MATRIX_WORDS{32'h0000_0000}};
+    end else if (write_ok && write_is_matrix) begin
+      matrix_reg[write_matrix_lsb+:DATA_W] <= s_axil_wdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring registers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_base_lo_reg <= {(DATA_W - SLOT_ALIGN) {1'b0}};
+      slot_base_hi_reg <= {DATA_W{1'b0}};
+      slot_stride_reg  <= {(DATA_W - SLOT_ALIGN) {1'b0}};
+      ring_count_reg   <= {IDX_W{1'b0}};
+      comp_base_lo_reg <= {(DATA_W - COMP_ALIGN) {1'b0}};
+      comp_base_hi_reg <= {DATA_W{1'b0}};
+      consumer_reg     <= {IDX_W{1'b0}};
+      ring_reset_reg   <= 1'b0;
+    end else begin
+      ring_reset_reg <= write_ok && write_ring_count;
+
+      if (write_ok && write_slot_base_lo) begin
+        slot_base_lo_reg <= s_axil_wdata[DATA_W-1:SLOT_ALIGN];
+      end
+      if (write_ok && write_slot_base_hi) begin
+        slot_base_hi_reg <= s_axil_wdata;
+      end
+      if (write_ok && write_slot_stride) begin
+        slot_stride_reg <= s_axil_wdata[DATA_W-1:SLOT_ALIGN];
+      end
+      if (write_ok && write_comp_base_lo) begin
+        comp_base_lo_reg <= s_axil_wdata[DATA_W-1:COMP_ALIGN];
+      end
+      if (write_ok && write_comp_base_hi) begin
+        comp_base_hi_reg <= s_axil_wdata;
+      end
+
+      if (write_ok && write_ring_count) begin
+        ring_count_reg <= s_axil_wdata[IDX_W-1:0];
+        consumer_reg   <= {IDX_W{1'b0}};
+      end else if (write_ok && write_consumer) begin
+        consumer_reg <= s_axil_wdata[IDX_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+  wire [IRQ_W-1:0] irq_cause;
+  wire [IRQ_W-1:0] irq_clear;
+
+  assign irq_cause = {ev_comp_error, ev_data_error, ev_export_done, commit};
+  assign irq_clear = (write_ok && write_irq_status) ? s_axil_wdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_enable_reg <= {IRQ_W{1'b0}};
+      irq_reg        <= 1'b0;
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_cause;
+      if (write_ok && write_irq_enable) begin
+        irq_enable_reg <= s_axil_wdata[IRQ_W-1:0];
+      end
+      irq_reg <= |(irq_status_reg & irq_enable_reg);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+  integer counter;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_reg   <= {COUNTERS{1'b0}};
+      counter_reg <= {(COUNTERS * COUNTER_W) {1'b0}};
+    end else begin
+      event_reg[`SRE_CNT_RECORDS]       <= stat_record;
+      event_reg[`SRE_CNT_FILTERED]      <= stat_filtered;
+      event_reg[`SRE_CNT_QUERIES]       <= stat_query;
+      event_reg[`SRE_CNT_EVICTIONS]     <= stat_eviction;
+      event_reg[`SRE_CNT_VPLUS_SAT]     <= stat_vplus_sat;
+      event_reg[`SRE_CNT_LIGHT_SAT]     <= stat_light_sat;
+      event_reg[`SRE_CNT_DEFERRED]      <= stat_deferred;
+      event_reg[`SRE_CNT_EXPORTED]      <= stat_exported;
+      event_reg[`SRE_CNT_DROPPED]       <= stat_dropped;
+      event_reg[`SRE_CNT_EXPORT_ERRORS] <= stat_export_error;
+
+      for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+        counter_reg[counter*COUNTER_W+:COUNTER_W] <=
+            counter_reg[counter*COUNTER_W+:COUNTER_W] + event_reg[counter];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  wire                      read_is_matrix;
+  wire                      read_is_counter;
+  wire                      read_is_closed;
+  wire                      read_wait;
+  wire                      read_done;
+  wire [MATRIX_INDEX_W-1:0] read_matrix_index;
+  wire [  MATRIX_LSB_W-1:0] read_matrix_lsb;
+  wire [ COUNTER_SEL_W-1:0] read_counter_index;
+  reg  [        DATA_W-1:0] read_data;
+  reg                       read_error;
+  reg  [        DATA_W-1:0] counter_low_word;
+  reg  [COUNTER_HIGH_W-1:0] counter_high_word;
+  reg  [COUNTER_HIGH_W-1:0] counter_high_latched;
+
+  assign read_is_matrix = (read_addr_reg[1:0] == 2'b00) && (read_addr_reg >= MATRIX_BASE) &&
+      (read_addr_reg <= MATRIX_LAST);
+  assign read_is_counter = (read_addr_reg[1:0] == 2'b00) && (read_addr_reg >= COUNTER_BASE) &&
+      (read_addr_reg <= COUNTER_LAST);
+  assign read_is_closed = (read_addr_reg >= `SRE_REG_CLOSED_EPOCH) &&
+      (read_addr_reg <= `SRE_REG_CLOSED_BYTES_HI);
+
+  assign read_matrix_index = read_addr_reg[MATRIX_INDEX_W+1:2] - MATRIX_BASE[MATRIX_INDEX_W+1:2];
+  assign read_matrix_lsb = {read_matrix_index, 5'b00000};
+  assign read_counter_index = read_addr_reg[6:3];
+
+  // The closed-epoch totals settle during the drain after a commit, so a read
+  // of them waits until the drain has ended.
+  assign read_wait = read_is_closed && (commit || (settle_reg != {SETTLE_W{1'b0}}));
+  assign read_done = read_busy_reg && !read_wait;
+
+  always @(*) begin
+    counter_low_word     = {DATA_W{1'b0}};
+    counter_high_word    = {COUNTER_HIGH_W{1'b0}};
+    counter_high_latched = {COUNTER_HIGH_W{1'b0}};
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+      if (read_counter_index == counter[COUNTER_SEL_W-1:0]) begin
+        counter_low_word     = counter_reg[counter*COUNTER_W+:DATA_W];
+        counter_high_word    = counter_reg[counter*COUNTER_W+DATA_W+:COUNTER_HIGH_W];
+        counter_high_latched = counter_high_reg[counter*COUNTER_HIGH_W+:COUNTER_HIGH_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    read_data  = {DATA_W{1'b0}};
+    read_error = 1'b0;
+
+    case (read_addr_reg)
+      `SRE_REG_ID: read_data = `SRE_ID_VALUE;
+      `SRE_REG_VERSION: read_data = `SRE_VERSION_VALUE;
+      `SRE_REG_CTRL: begin
+        read_data[`SRE_CTRL_ARM_BIT]       = armed_reg;
+        read_data[`SRE_CTRL_EXPORT_EN_BIT] = export_enable_reg;
+        read_data[`SRE_CTRL_LIGHT_EN_BIT]  = light_enable_reg;
+      end
+      `SRE_REG_STATUS: begin
+        read_data[`SRE_STAT_READY_BIT]           = init_done;
+        read_data[`SRE_STAT_BANK_BIT]            = active_bank;
+        read_data[`SRE_STAT_PENDING_BIT]         = swap_pending;
+        read_data[`SRE_STAT_BUSY_BIT]            = export_busy;
+        read_data[`SRE_STAT_ARMED_BIT]           = armed_reg;
+        read_data[`SRE_STAT_WAITING_BIT]         = export_waiting;
+        read_data[`SRE_STAT_GEN_LSB+:`SRE_GEN_W] = generation;
+      end
+      `SRE_REG_EPOCH: read_data = epoch_number;
+      `SRE_REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
+      `SRE_REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
+      `SRE_REG_IRQ_PENDING: read_data[IRQ_W-1:0] = irq_status_reg & irq_enable_reg;
+      `SRE_REG_CFG_MODE: begin
+        read_data[`SRE_CFG_KEY_MODE_LSB+:`SRE_KEY_MODE_W] = cfg_key_mode_reg;
+        read_data[`SRE_CFG_COUNT_MODE_BIT]                = cfg_count_mode_reg;
+        read_data[`SRE_CFG_LAMBDA_LSB+:`SRE_LAMBDA_W]     = cfg_lambda_log2_reg;
+      end
+      `SRE_REG_CFG_EPOCH_LEN: read_data = cfg_epoch_length_reg;
+      `SRE_REG_ACT_MODE: begin
+        read_data[`SRE_CFG_KEY_MODE_LSB+:`SRE_KEY_MODE_W] = active_key_mode;
+        read_data[`SRE_CFG_COUNT_MODE_BIT]                = active_count_mode;
+        read_data[`SRE_CFG_LAMBDA_LSB+:`SRE_LAMBDA_W]     = active_lambda_log2;
+      end
+      `SRE_REG_ACT_EPOCH_LEN: read_data = active_epoch_length;
+      `SRE_REG_SLOT_BASE_LO: read_data[DATA_W-1:SLOT_ALIGN] = slot_base_lo_reg;
+      `SRE_REG_SLOT_BASE_HI: read_data = slot_base_hi_reg;
+      `SRE_REG_SLOT_STRIDE: read_data[DATA_W-1:SLOT_ALIGN] = slot_stride_reg;
+      `SRE_REG_RING_COUNT: read_data[IDX_W-1:0] = ring_count_reg;
+      `SRE_REG_COMP_BASE_LO: read_data[DATA_W-1:COMP_ALIGN] = comp_base_lo_reg;
+      `SRE_REG_COMP_BASE_HI: read_data = comp_base_hi_reg;
+      `SRE_REG_PRODUCER: read_data[IDX_W-1:0] = producer_index;
+      `SRE_REG_CONSUMER: read_data[IDX_W-1:0] = consumer_reg;
+      `SRE_REG_FAIL_EPOCH: read_data = fail_epoch;
+      `SRE_REG_FAIL_SLOT: read_data[IDX_W-1:0] = fail_slot;
+      `SRE_REG_CLOSED_EPOCH: read_data = closed_epoch;
+      `SRE_REG_CLOSED_RECORDS: read_data = closed_records;
+      `SRE_REG_CLOSED_FILTERED: read_data = closed_filtered;
+      `SRE_REG_CLOSED_BYTES_LO: read_data = closed_bytes[DATA_W-1:0];
+      `SRE_REG_CLOSED_BYTES_HI:
+      read_data[`SRE_BYTES_W-DATA_W-1:0] = closed_bytes[`SRE_BYTES_W-1:DATA_W];
+      default: begin
+        if (read_is_matrix) begin
+          read_data = matrix_reg[read_matrix_lsb+:DATA_W];
+        end else if (read_is_counter) begin
+          if (read_addr_reg[2]) begin
+            read_data[COUNTER_HIGH_W-1:0] = counter_high_latched;
+          end else begin
+            read_data = counter_low_word;
+          end
+        end else begin
+          read_error = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read channel
+  // ---------------------------------------------------------------------------
+  // The address is registered at the handshake and decoded in the next cycle,
+  // which keeps the 304-word read mux off the ARVALID path.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_busy_reg <= 1'b0;
+      read_addr_reg <= {ADDR_W{1'b0}};
+      rvalid_reg    <= 1'b0;
+      rdata_reg     <= {DATA_W{1'b0}};
+      rresp_reg     <= `SRE_RESP_OKAY;
+      settle_reg    <= {SETTLE_W{1'b0}};
+    end else begin
+      if (read_fire) begin
+        read_busy_reg <= 1'b1;
+        read_addr_reg <= s_axil_araddr;
+      end else if (read_done) begin
+        read_busy_reg <= 1'b0;
+      end
+
+      if (read_done) begin
+        rvalid_reg <= 1'b1;
+        rdata_reg  <= read_data;
+        rresp_reg  <= read_error ? `SRE_RESP_SLVERR : `SRE_RESP_OKAY;
+      end else if (s_axil_rready) begin
+        rvalid_reg <= 1'b0;
+      end
+
+      if (commit) begin
+        settle_reg <= SETTLE_CYCLES;
+      end else if (settle_reg != {SETTLE_W{1'b0}}) begin
+        settle_reg <= settle_reg - 1'b1;
+      end
+    end
+  end
+
+  // high words latched by a low-word read
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counter_high_reg <= {(COUNTERS * COUNTER_HIGH_W) {1'b0}};
+    end else if (read_done && read_is_counter && !read_addr_reg[2]) begin
+      counter_high_reg[read_counter_index*COUNTER_HIGH_W+:COUNTER_HIGH_W] <= counter_high_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign s_axil_awready      = write_fire;
+  assign s_axil_wready       = write_fire;
+  assign s_axil_bresp        = bresp_reg;
+  assign s_axil_bvalid       = bvalid_reg;
+  assign s_axil_arready      = read_fire;
+  assign s_axil_rdata        = rdata_reg;
+  assign s_axil_rresp        = rresp_reg;
+  assign s_axil_rvalid       = rvalid_reg;
+
+  assign swap_cmd            = swap_cmd_reg;
+  assign armed               = armed_reg;
+  assign shadow_key_mode     = cfg_key_mode_reg;
+  assign shadow_count_mode   = cfg_count_mode_reg;
+  assign shadow_lambda_log2  = cfg_lambda_log2_reg;
+  assign shadow_epoch_length = cfg_epoch_length_reg;
+  assign shadow_matrix       = matrix_reg;
+
+  assign export_enable       = export_enable_reg;
+  assign light_enable        = light_enable_reg;
+  assign slot_base           = {slot_base_hi_reg, slot_base_lo_reg, {SLOT_ALIGN{1'b0}}};
+  assign slot_stride         = {slot_stride_reg, {SLOT_ALIGN{1'b0}}};
+  assign ring_count          = ring_count_reg;
+  assign comp_base           = {comp_base_hi_reg, comp_base_lo_reg, {COMP_ALIGN{1'b0}}};
+  assign consumer_index      = consumer_reg;
+  assign ring_reset          = ring_reset_reg;
+  assign irq                 = irq_reg;
+
+endmodule
