@@ -56,7 +56,7 @@ design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_S
 # NAME_VFLAGS adds Verilator options and NAME_ARGS adds run-time arguments. The
 # run passes only when the simulation exits with status zero and prints a line
 # that reads PASS.
-TESTS ?= common ingress epoch
+TESTS ?= common ingress epoch export
 
 common_TOP     := tb_sre_common
 common_SOURCES := $(COMMON_SOURCES) \
@@ -81,6 +81,16 @@ epoch_SOURCES := rtl/core/sre_epoch.v \
                  dv/unit/epoch/tb_sre_epoch.sv
 # the harness compares every value through one 64-bit check task
 epoch_VFLAGS  := -Wno-WIDTHEXPAND
+
+export_TOP     := tb_sre_export
+export_SOURCES := rtl/common/sre_fifo.v \
+                  rtl/common/sre_skid_buffer.v \
+                  rtl/core/sre_export_stream.v \
+                  rtl/core/sre_export_writer.v \
+                  rtl/core/sre_export.v \
+                  $(COMMON_CHECKERS) \
+                  dv/checkers/sre_export_checker.sv \
+                  dv/unit/export/tb_sre_export.sv
 
 TEST_TIMEOUT ?= 3600
 

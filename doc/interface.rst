@@ -480,8 +480,8 @@ when a slot is claimed. Clearing export enable never stops an export that has
 started. The ring registers (slot base, slot stride, slot count and completion
 base) accept writes only while export is disabled and the export unit is idle
 (export-busy clear). A write at any other time is ignored and answered with
-SLVERR. A write to the slot count resets the producer and consumer indices to
-zero.
+SLVERR. A write to the slot count or the slot stride resets the producer and
+consumer indices to zero.
 
 10.2 Slot Layout
 ----------------
@@ -518,10 +518,12 @@ and the export-done cause is raised. The bank is then free and a waiting swap
 can commit.
 
 The sweep reads 8,192 light words per row at one word per cycle, so an export
-takes 8,192 cycles plus the memory latency when the memory accepts one beat per
-cycle. An epoch that is longer than the export time plus the 16-cycle drain
-never defers its successor's swap. The minimum epoch length that never defers
-is 8,400 cycles with a memory that answers within 100 cycles.
+takes about 8,230 cycles plus the response latency of the last burst and of
+the completion record when the memory accepts one beat per cycle. An epoch
+that is longer than the export time plus the 16-cycle drain never defers its
+successor's swap. The minimum epoch length that never defers is 8,600 cycles
+with a memory that accepts one beat per cycle and answers every burst within
+100 cycles.
 
 10.4 Completion Record
 ----------------------

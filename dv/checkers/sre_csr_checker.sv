@@ -274,9 +274,10 @@ module sre_csr_checker (
 
   a_ring_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ring_reset == $past(
-      aw_fire && s_axil_awaddr == `SRE_REG_RING_COUNT && !ring_locked
+      aw_fire && (s_axil_awaddr == `SRE_REG_RING_COUNT || s_axil_awaddr == `SRE_REG_SLOT_STRIDE) &&
+      !ring_locked
   ))
-  else $error("sre_csr: ring_reset does not follow an accepted slot count write");
+  else $error("sre_csr: ring_reset does not follow an accepted slot count or stride write");
 
   a_consumer_change :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !$stable(

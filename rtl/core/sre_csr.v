@@ -353,7 +353,7 @@ module sre_csr (
       consumer_reg     <= {IDX_W{1'b0}};
       ring_reset_reg   <= 1'b0;
     end else begin
-      ring_reset_reg <= write_ok && write_ring_count;
+      ring_reset_reg <= write_ok && (write_ring_count || write_slot_stride);
 
       if (write_ok && write_slot_base_lo) begin
         slot_base_lo_reg <= s_axil_wdata[DATA_W-1:SLOT_ALIGN];
@@ -373,7 +373,10 @@ module sre_csr (
 
       if (write_ok && write_ring_count) begin
         ring_count_reg <= s_axil_wdata[IDX_W-1:0];
-        consumer_reg   <= {IDX_W{1'b0}};
+      end
+
+      if (write_ok && (write_ring_count || write_slot_stride)) begin
+        consumer_reg <= {IDX_W{1'b0}};
       end else if (write_ok && write_consumer) begin
         consumer_reg <= s_axil_wdata[IDX_W-1:0];
       end

@@ -773,7 +773,7 @@ module tb_sre_epoch;
     expect_eq("comp_base", comp_base, 64'h0000_0000_8000_0040);
     write_ok(`SRE_REG_RING_COUNT, 32'h0000_0004);
     cycles(1);
-    expect_eq("ring_reset pulses", ring_resets, 1);
+    expect_eq("ring_reset pulses", ring_resets, 2);
     write_ok(`SRE_REG_CONSUMER, 32'h3);
     read_expect(`SRE_REG_CONSUMER, 32'h3);
     write_err(`SRE_REG_CONSUMER, 32'h4);
