@@ -36,12 +36,7 @@ COMMON_CHECKERS := dv/checkers/sre_fifo_checker.sv \
 # Each entry is a top module followed by its parameter overrides, separated by
 # colons. A top under rtl/common is read with the shared modules only, and any
 # other top with the whole of rtl/sre.f.
-DESIGNS ?= sre_ram_1r1w:DEPTH=2048:WIDTH=256 \
-           sre_ram_1r1w:DEPTH=8192:WIDTH=64 \
-           sre_ram_1r1w:DEPTH=256:WIDTH=100 \
-           sre_ram_1r1w:DEPTH=16:WIDTH=32 \
-           sre_fifo:WIDTH=32:DEPTH=8 \
-           sre_skid_buffer:WIDTH=384
+DESIGNS ?= sre_top
 
 design_top    = $(word 1,$(subst :, ,$(1)))
 design_params = $(wordlist 2,100,$(subst :, ,$(1)))

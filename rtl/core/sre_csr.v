@@ -410,6 +410,7 @@ module sre_csr (
   // Event counters
   // ---------------------------------------------------------------------------
   integer counter;
+  integer selected;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -471,11 +472,11 @@ module sre_csr (
     counter_low_word     = {DATA_W{1'b0}};
     counter_high_word    = {COUNTER_HIGH_W{1'b0}};
     counter_high_latched = {COUNTER_HIGH_W{1'b0}};
-    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-      if (read_counter_index == counter[COUNTER_SEL_W-1:0]) begin
-        counter_low_word     = counter_reg[counter*COUNTER_W+:DATA_W];
-        counter_high_word    = counter_reg[counter*COUNTER_W+DATA_W+:COUNTER_HIGH_W];
-        counter_high_latched = counter_high_reg[counter*COUNTER_HIGH_W+:COUNTER_HIGH_W];
+    for (selected = 0; selected < COUNTERS; selected = selected + 1) begin
+      if (read_counter_index == selected[COUNTER_SEL_W-1:0]) begin
+        counter_low_word     = counter_reg[selected*COUNTER_W+:DATA_W];
+        counter_high_word    = counter_reg[selected*COUNTER_W+DATA_W+:COUNTER_HIGH_W];
+        counter_high_latched = counter_high_reg[selected*COUNTER_HIGH_W+:COUNTER_HIGH_W];
       end
     end
   end
