@@ -102,6 +102,7 @@ SLANG_LINT       := -q --std 1364-2005 -Wextra -Werror +incdir+rtl
 need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is required but was not found" >&2; exit 127; }
 
 include dv/model/model.mk
+include dv/tb/tb.mk
 
 .PHONY: all lint elab test clean
 .SECONDEXPANSION:
@@ -157,8 +158,8 @@ elab:
 # -----------------------------------------------------------------------------
 # test
 # -----------------------------------------------------------------------------
-test: $(addprefix test-,$(TESTS))
-	@echo "test: passed $(TESTS)"
+test: model-selftest $(addprefix test-,$(TESTS)) test-top
+	@echo "test: passed model-selftest $(TESTS) top ($(TB_TESTS))"
 
 .SECONDARY: $(foreach test,$(TESTS),$(BUILD)/test/$(test)/Vtest)
 

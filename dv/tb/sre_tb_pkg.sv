@@ -1,0 +1,28 @@
+// =============================================================================
+// sre_tb_pkg.sv : top-level testbench classes
+// =============================================================================
+// Constructor arguments share the names of the members they set, interface
+// signals are read through virtual interfaces the linter cannot follow, and
+// the package holds several classes per file.
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off DECLFILENAME */
+
+package sre_tb_pkg;
+
+  `include "sre_model_dpi.svh"
+  `include "sre_tb_util.svh"
+  `include "sre_tb_stream.svh"
+  `include "sre_tb_axil.svh"
+  `include "sre_tb_axi_mem.svh"
+  `include "sre_tb_scoreboard.svh"
+  `include "sre_tb_env.svh"
+  `include "sre_tb_tests.svh"
+
+endpackage
+
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on UNUSEDPARAM */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on VARHIDDEN */

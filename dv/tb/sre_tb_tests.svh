@@ -1,0 +1,332 @@
+// =============================================================================
+// sre_tb_tests.svh : top-level tests
+// =============================================================================
+
+typedef enum int {
+  LENGTHS_TYPICAL,
+  LENGTHS_WIDE
+} sre_tb_lengths_t;
+
+class sre_tb_tests;
+  sre_tb_env    env;
+  sre_tb_rng    rng;
+  sre_tb_flow_t pool[$];
+
+  function new(sre_tb_env env, longint unsigned seed);
+    this.env = env;
+    rng = new(seed ^ 64'h7E57);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  // Flows draw their addresses from a smaller pool, so that source and
+  // destination modes and the /64 prefix mode see keys shared by many flows.
+  function void make_pool(int unsigned flows, int unsigned v4_percent, int unsigned v6_percent);
+    bit [127:0] addresses[$];
+    int unsigned address_count;
+    pool.delete();
+    address_count = flows / 3 + 2;
+    for (int i = 0; i < address_count; i++) addresses.push_back(rng.next128());
+    for (int i = 0; i < flows; i++) begin
+      sre_tb_flow_t flow;
+      int unsigned  pick;
+      flow.src = addresses[rng.skewed(address_count)];
+      flow.dst = addresses[rng.below(address_count)];
+      if (rng.chance(30)) flow.src[63:0] = rng.next64();
+      flow.sport = 16'(rng.next32());
+      flow.dport = rng.chance(50) ? 16'(rng.range(1, 1024)) : 16'(rng.next32());
+      flow.proto = rng.chance(80) ? (rng.chance(50) ? 8'd6 : 8'd17) : 8'(rng.next32());
+      pick = rng.below(100);
+      if (pick < v4_percent) flow.version = 4'd4;
+      else if (pick < v4_percent + v6_percent) flow.version = 4'd6;
+      else begin
+        flow.version = 4'(rng.next32());
+        if (flow.version == 4'd4 || flow.version == 4'd6) flow.version = 4'd0;
+      end
+      pool.push_back(flow);
+    end
+  endfunction
+
+  function bit [15:0] draw_length(sre_tb_lengths_t kind);
+    int unsigned pick;
+    pick = rng.below(100);
+    if (kind == LENGTHS_WIDE) begin
+      if (pick < 3) return 16'd0;
+      if (pick < 6) return 16'hFFFF;
+      if (pick < 12) return 16'(rng.range(1, 39));
+      if (pick < 20) return 16'(rng.range(1501, 65534));
+      if (pick < 30) return 16'(64 * rng.range(1, 23));
+    end
+    if (pick < 45) return 16'(rng.range(40, 100));
+    return 16'(rng.range(40, 1500));
+  endfunction
+
+  // IPv4 records carry noise in the unused upper address bits
+  function bit [383:0] make_record(int unsigned index, sre_tb_lengths_t kind);
+    sre_tb_flow_t flow;
+    flow = pool[index];
+    if (flow.version == 4'd4) begin
+      flow.src[127:32] = {rng.next32(), rng.next64()};
+      flow.dst[127:32] = {rng.next32(), rng.next64()};
+    end
+    return record_pack(flow, draw_length(kind), {4'(rng.next32()), rng.next64()});
+  endfunction
+
+  function void make_records(ref bit [383:0] recs[$], input int unsigned count,
+                             sre_tb_lengths_t kind);
+    recs.delete();
+    for (int i = 0; i < count; i++) recs.push_back(make_record(rng.skewed(pool.size()), kind));
+  endfunction
+
+  // keys of pool flows under the active key mode, popular and rare ones, and
+  // some unseen keys
+  function void make_queries(ref bit [143:0] qrys[$], input int unsigned count, int key_mode);
+    qrys.delete();
+    for (int i = 0; i < count; i++) begin
+      bit [127:0] key;
+      int unsigned pick;
+      pick = rng.below(100);
+      if (pick < 50)
+        key = record_key(make_record(rng.skewed(pool.size()), LENGTHS_TYPICAL), key_mode);
+      else if (pick < 85)
+        key = record_key(make_record(rng.below(pool.size()), LENGTHS_TYPICAL), key_mode);
+      else key = rng.next128();
+      qrys.push_back(env.make_query(key));
+    end
+  endfunction
+
+  // Random matrices, where often only the low bits of each heavy index vary,
+  // so that fewer buckets serve the pool and evictions become frequent.
+  function sre_tb_matrix_t random_density_matrix();
+    sre_tb_matrix_t words;
+    int unsigned    width;
+    words = env.random_matrix();
+    if (rng.chance(40)) begin
+      width = rng.range(3, 8);
+      for (int c = 0; c < 44; c++)
+      if (c % 11 >= width) for (int w = 0; w < 4; w++) words[4*c+w] = 32'h0;
+    end
+    return words;
+  endfunction
+
+  task set_rates(int unsigned record_percent, int unsigned query_percent,
+                 int unsigned ready_percent);
+    env.records.rate_percent = record_percent;
+    env.records.pause_permille = record_percent < 100 ? 2 : 0;
+    env.queries.rate_percent = query_percent;
+    env.sink.ready_percent = ready_percent;
+  endtask
+
+  task random_rates();
+    set_rates(rng.range(40, 100), rng.range(5, 100), rng.range(20, 100));
+    env.mem.aw_ready_percent = rng.range(20, 100);
+    env.mem.w_ready_percent  = rng.range(40, 100);
+    env.mem.b_delay_max      = rng.range(0, 80);
+  endtask
+
+  // one epoch of traffic in the active mode
+  task epoch(int unsigned record_count, int unsigned query_count, sre_tb_lengths_t kind);
+    bit [383:0] recs[$];
+    bit [143:0] qrys[$];
+    make_records(recs, record_count, kind);
+    make_queries(qrys, query_count, env.active_key_mode);
+    env.run_traffic(recs, qrys);
+  endtask
+
+  task stage(int key_mode, int count_mode, int lambda_log2, bit light);
+    env.write_mode(key_mode, count_mode, lambda_log2);
+    env.arm();
+    if (light != env.light_enable) env.write_enables(1'b1, light);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // smoke
+  // ---------------------------------------------------------------------------
+  task smoke();
+    set_rates(70, 60, 70);
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(60, 80, 10);
+    epoch(400, 40, LENGTHS_TYPICAL);
+    env.check_counters();
+    env.command_swap();
+    env.finish(2, 40, "smoke");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // key_modes
+  // ---------------------------------------------------------------------------
+  task key_modes();
+    set_rates(80, 50, 60);
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(400, 55, 35);
+    for (int mode = 0; mode < 4; mode++) begin
+      epoch(2500, 150, LENGTHS_TYPICAL);
+      env.check_counters();
+      if (mode < 3) stage(mode + 1, mode % 2, 1 + rng.below(5), rng.chance(50));
+      env.command_swap();
+    end
+    env.finish(5, 600, "key_modes");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // count_modes
+  // ---------------------------------------------------------------------------
+  task count_modes();
+    set_rates(90, 40, 70);
+    env.bring_up(env.random_matrix(), 2, 0, 3, 1'b1);
+    make_pool(1500, 50, 45);
+    epoch(5000, 200, LENGTHS_WIDE);
+    env.check_counters();
+    stage(2, 1, 3, 1'b1);
+    env.command_swap();
+    epoch(5000, 200, LENGTHS_WIDE);
+    env.check_counters();
+    stage(0, 1, 2, 1'b1);
+    env.command_swap();
+    epoch(4000, 200, LENGTHS_WIDE);
+    env.check_counters();
+    stage(0, 0, 2, 1'b1);
+    env.command_swap();
+    env.finish(4, 600, "count_modes");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // heavy_rules
+  // ---------------------------------------------------------------------------
+  // Heavy columns are zero apart from one bit of two indices, so every key
+  // falls into one of a few bucket sets and install, match, charge and
+  // eviction all happen within a small key pool.
+  task heavy_rules();
+    sre_tb_matrix_t  words;
+    longint unsigned evictions_before;
+    longint unsigned evictions_after;
+    int              lambdas          [3] = '{1, 2, 5};
+
+    set_rates(100, 100, 50);
+    words = env.random_matrix();
+    for (int c = 0; c < 44; c++)
+      for (int w = 0; w < 4; w++) words[4*c+w] = (c == 0 || c == 22) ? rng.next32() : 32'h0;
+    env.bring_up(words, 0, 0, lambdas[0], 1'b1);
+    make_pool(24, 100, 0);
+
+    for (int step = 0; step < 6; step++) begin
+      env.read_counter(CNT_EVICTIONS, evictions_before);
+      epoch(3000, 150, step % 2 == 1 ? LENGTHS_WIDE : LENGTHS_TYPICAL);
+      env.check_counters();
+      env.read_counter(CNT_EVICTIONS, evictions_after);
+      $display("[%0d] heavy_rules epoch %0d (count mode %0d, lambda log2 %0d): %0d evictions",
+               env.ctl.cycle, env.sb.epoch, env.active_count_mode, env.active_lambda_log2,
+               evictions_after - evictions_before);
+      if (evictions_after == evictions_before)
+        env.fail($sformatf("no eviction in epoch %0d", env.sb.epoch));
+      if (step < 5) stage(0, (step + 1) % 2, lambdas[(step+1)/2], 1'b1);
+      env.command_swap();
+    end
+    env.finish(7, 800, "heavy_rules");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // install_flag
+  // ---------------------------------------------------------------------------
+  // Heavy indices are zero except bit 0 of sub-table 3. Keys K1 to K5 share all
+  // four buckets and K6 differs in sub-table 3 only. K1 to K4 fill the shared
+  // buckets, K5 twice evicts K1 at λ = 2 and takes sub-table 0 with its flag
+  // set, and K6 then installs into its empty sub-table 3 bucket below that
+  // flagged entry, so its flag must be set. A query for K6 follows.
+  task install_flag();
+    sre_tb_matrix_t         words;
+    bit             [127:0] column;
+    bit             [383:0] recs      [$];
+    bit             [383:0] none      [$];
+    bit             [143:0] qrys      [$];
+    bit             [143:0] no_queries[$];
+    int unsigned            shared    [$];
+    int unsigned            apart     [$];
+
+    set_rates(100, 100, 80);
+    words = env.random_matrix();
+    for (int c = 0; c < 44; c++) for (int w = 0; w < 4; w++) if (c != 33) words[4*c+w] = 32'h0;
+    column = {words[4*33+3], words[4*33+2], words[4*33+1], words[4*33]};
+    env.bring_up(words, 0, 0, 1, 1'b1);
+
+    make_pool(64, 100, 0);
+    foreach (pool[i]) begin
+      if (^(record_key(make_record(i, LENGTHS_TYPICAL), 0) & column)) apart.push_back(i);
+      else shared.push_back(i);
+    end
+    if (shared.size() < 5 || apart.size() < 1) $fatal(1, "key pool does not split");
+
+    for (int i = 0; i < 4; i++) recs.push_back(make_record(shared[i], LENGTHS_TYPICAL));
+    recs.push_back(make_record(shared[4], LENGTHS_TYPICAL));
+    recs.push_back(make_record(shared[4], LENGTHS_TYPICAL));
+    recs.push_back(make_record(apart[0], LENGTHS_TYPICAL));
+    env.run_traffic(recs, no_queries);
+    for (int i = 0; i < 6; i++)
+      qrys.push_back(env.make_query(
+                     record_key(make_record(i < 5 ? shared[i] : apart[0], LENGTHS_TYPICAL), 0)));
+    env.run_traffic(none, qrys);
+    env.command_swap();
+    env.finish(2, 6, "install_flag");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // random_100k
+  // ---------------------------------------------------------------------------
+  // Eight epochs, one per key mode and count mode in random order, each with
+  // at least 12,500 records, random rates, λ and light area.
+  task random_100k();
+    int order     [8];
+    bit light;
+    bit light_seen[2];
+
+    foreach (order[i]) order[i] = i;
+    for (int i = 7; i > 0; i--) begin
+      int j;
+      int t;
+      j = rng.below(i + 1);
+      t = order[i];
+      order[i] = order[j];
+      order[j] = t;
+    end
+
+    random_rates();
+    env.bring_up(random_density_matrix(), order[0] / 2, order[0] % 2, rng.range(1, 5), 1'b1);
+    for (int e = 0; e < 8; e++) begin
+      make_pool(rng.range(300, 40000), rng.range(30, 70), rng.range(20, 50));
+      random_rates();
+      epoch(rng.range(12500, 14000), rng.range(200, 1000),
+            env.active_count_mode == 1 ? LENGTHS_WIDE : LENGTHS_TYPICAL);
+      env.check_counters();
+
+      // the light area goes out at least once per count mode
+      light = !light_seen[env.active_count_mode] || rng.chance(50);
+      light_seen[env.active_count_mode] = 1'b1;
+      if (e < 7) begin
+        if (rng.chance(50)) env.write_matrix(random_density_matrix());
+        env.write_mode(order[e+1] / 2, order[e+1] % 2, rng.range(1, 5));
+        env.arm();
+      end
+      if (light != env.light_enable) env.write_enables(1'b1, light);
+      env.command_swap();
+    end
+    if (env.sb.records_accepted < 100000)
+      env.fail($sformatf("only %0d records sent", env.sb.records_accepted));
+    env.finish(9, 1600, "random_100k");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+  task run(string name);
+    case (name)
+      "smoke":        smoke();
+      "key_modes":    key_modes();
+      "count_modes":  count_modes();
+      "heavy_rules":  heavy_rules();
+      "random_100k":  random_100k();
+      "install_flag": install_flag();
+      default:        $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+endclass

@@ -1,0 +1,126 @@
+// =============================================================================
+// tb_top.sv : Sunrise-ES top-level testbench
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_top;
+  import sre_tb_pkg::*;
+
+  logic clk;
+  initial clk = 1'b0;
+  always #1.302 clk = ~clk;
+
+  sre_tb_ctl_if ctl (.clk(clk));
+  sre_tb_stream_if #(.WIDTH(384)) rec_if (.clk(clk));
+  sre_tb_stream_if #(.WIDTH(144)) qry_if (.clk(clk));
+  sre_tb_stream_if #(.WIDTH(128)) rsp_if (.clk(clk));
+  sre_tb_axil_if axil_if (.clk(clk));
+  sre_tb_axi_if axi_if (.clk(clk));
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  sre_top u_dut (
+      .clk              (clk),
+      .rst_n            (ctl.rst_n),
+      .s_axis_rec_tvalid(rec_if.tvalid),
+      .s_axis_rec_tready(rec_if.tready),
+      .s_axis_rec_tdata (rec_if.tdata),
+      .s_axis_qry_tvalid(qry_if.tvalid),
+      .s_axis_qry_tready(qry_if.tready),
+      .s_axis_qry_tdata (qry_if.tdata),
+      .m_axis_rsp_tvalid(rsp_if.tvalid),
+      .m_axis_rsp_tready(rsp_if.tready),
+      .m_axis_rsp_tdata (rsp_if.tdata),
+      .s_axil_awaddr    (axil_if.awaddr),
+      .s_axil_awprot    (axil_if.awprot),
+      .s_axil_awvalid   (axil_if.awvalid),
+      .s_axil_awready   (axil_if.awready),
+      .s_axil_wdata     (axil_if.wdata),
+      .s_axil_wstrb     (axil_if.wstrb),
+      .s_axil_wvalid    (axil_if.wvalid),
+      .s_axil_wready    (axil_if.wready),
+      .s_axil_bresp     (axil_if.bresp),
+      .s_axil_bvalid    (axil_if.bvalid),
+      .s_axil_bready    (axil_if.bready),
+      .s_axil_araddr    (axil_if.araddr),
+      .s_axil_arprot    (axil_if.arprot),
+      .s_axil_arvalid   (axil_if.arvalid),
+      .s_axil_arready   (axil_if.arready),
+      .s_axil_rdata     (axil_if.rdata),
+      .s_axil_rresp     (axil_if.rresp),
+      .s_axil_rvalid    (axil_if.rvalid),
+      .s_axil_rready    (axil_if.rready),
+      .m_axi_awid       (axi_if.awid),
+      .m_axi_awaddr     (axi_if.awaddr),
+      .m_axi_awlen      (axi_if.awlen),
+      .m_axi_awsize     (axi_if.awsize),
+      .m_axi_awburst    (axi_if.awburst),
+      .m_axi_awlock     (axi_if.awlock),
+      .m_axi_awcache    (axi_if.awcache),
+      .m_axi_awprot     (axi_if.awprot),
+      .m_axi_awvalid    (axi_if.awvalid),
+      .m_axi_awready    (axi_if.awready),
+      .m_axi_wdata      (axi_if.wdata),
+      .m_axi_wstrb      (axi_if.wstrb),
+      .m_axi_wlast      (axi_if.wlast),
+      .m_axi_wvalid     (axi_if.wvalid),
+      .m_axi_wready     (axi_if.wready),
+      .m_axi_bid        (axi_if.bid),
+      .m_axi_bresp      (axi_if.bresp),
+      .m_axi_bvalid     (axi_if.bvalid),
+      .m_axi_bready     (axi_if.bready),
+      .irq              (ctl.irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cycle count and watchdog
+  // ---------------------------------------------------------------------------
+  longint max_cycles;
+
+  initial ctl.cycle = 0;
+  always @(posedge clk) begin
+    ctl.cycle <= ctl.cycle + 1;
+    if (ctl.cycle > max_cycles)
+      $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
+  end
+
+  // bus valids stay low once reset has been sampled
+  sre_tb_env env;
+  logic      in_reset;
+
+  initial in_reset = 1'b0;
+
+  always @(posedge clk) begin
+    if (!ctl.rst_n && in_reset && env != null) begin
+      if (axi_if.awvalid !== 1'b0 || axi_if.wvalid !== 1'b0)
+        env.fail("m_axi write channel valid during reset");
+      if (axil_if.bvalid !== 1'b0 || axil_if.rvalid !== 1'b0)
+        env.fail("s_axil response valid during reset");
+      if (ctl.irq !== 1'b0) env.fail("irq high during reset");
+    end
+    in_reset <= !ctl.rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  initial begin
+    string           name;
+    longint unsigned seed;
+    sre_tb_tests     tests;
+
+    ctl.rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", name)) $fatal(1, "+TEST=<name> is required");
+    if (!$value$plusargs("SEED=%d", seed)) $fatal(1, "+SEED=<n> is required");
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
+    $display("test %s seed %0d", name, seed);
+
+    regs_load();
+    env   = new(ctl, rec_if, qry_if, rsp_if, axil_if, axi_if, seed);
+    tests = new(env, seed);
+    env.start_components();
+    tests.run(name);
+    $finish;
+  end
+endmodule
