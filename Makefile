@@ -51,7 +51,7 @@ design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_S
 # NAME_VFLAGS adds Verilator options and NAME_ARGS adds run-time arguments. The
 # run passes only when the simulation exits with status zero and prints a line
 # that reads PASS.
-TESTS ?= common ingress epoch export
+TESTS ?= common ingress epoch export heavy heavy_saturate
 
 common_TOP     := tb_sre_common
 common_SOURCES := $(COMMON_SOURCES) \
@@ -86,6 +86,8 @@ export_SOURCES := rtl/common/sre_fifo.v \
                   $(COMMON_CHECKERS) \
                   dv/checkers/sre_export_checker.sv \
                   dv/unit/export/tb_sre_export.sv
+
+include dv/unit/heavy/heavy.mk
 
 TEST_TIMEOUT ?= 3600
 

@@ -1,0 +1,155 @@
+// =============================================================================
+// sre_heavy_fetch.v : heavy HF stage, window forwarding and bucket tests
+// =============================================================================
+`include "sre_defs.vh"
+
+module sre_heavy_fetch (
+    input wire                                          hf_bank,
+    input wire [                        `SRE_KEY_W-1:0] hf_key,
+    input wire [                     `SRE_LAMBDA_W-1:0] hf_lambda_log2,
+    input wire [                        `SRE_INC_W-1:0] hf_increment,
+    input wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hf_heavy_index,
+    input wire [                 `SRE_HEAVY_TABLES-1:0] hf_hit_pending,
+    input wire [                 `SRE_HEAVY_TABLES-1:0] hf_hit_recent,
+    input wire [                 `SRE_HEAVY_TABLES-1:0] hf_hit_oldest,
+    input wire [   `SRE_HEAVY_TABLES*`SRE_BUCKET_W-1:0] ram_rd_data,
+
+    input wire [`SRE_HEAVY_TABLES-1:0] hw_table,
+    input wire [    `SRE_BUCKET_W-1:0] hw_word,
+    input wire [    `SRE_BUCKET_W-1:0] win1_word,
+    input wire [    `SRE_BUCKET_W-1:0] win2_word,
+
+    input wire                                          hd_valid,
+    input wire                                          hd_query,
+    input wire                                          hd_bank,
+    input wire [                        `SRE_KEY_W-1:0] hd_key,
+    input wire [                        `SRE_INC_W-1:0] hd_increment,
+    input wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hd_heavy_index,
+
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] bucket_valid,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] bucket_match,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] bucket_flag,
+    output wire [                      `SRE_HEAVY_TABLES*`SRE_KEY_W-1:0] bucket_key,
+    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] bucket_vote_plus,
+    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] bucket_vote_minus,
+    output wire [`SRE_HEAVY_TABLES*`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] bucket_light_index,
+    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] sum_plain,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] overflow_plain,
+    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] sum_grow,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] overflow_grow,
+    output wire [                                          `SRE_INC_W:0] sum_fresh,
+    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] minus_plain,
+    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] minus_charge,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] evict_plain,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] evict_grow,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] evict_charge,
+    output wire                                                          evict_fresh,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] min_plain,
+    output wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] min_grow,
+    output wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] min_fresh,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] shared,
+    output wire                                                          same_key
+);
+
+  localparam TABLES = `SRE_HEAVY_TABLES;
+  localparam IDX_W = `SRE_HEAVY_IDX_W;
+  localparam KEY_W = `SRE_KEY_W;
+  localparam VOTE_W = `SRE_VOTE_W;
+  localparam INC_W = `SRE_INC_W;
+  localparam BUCKET_W = `SRE_BUCKET_W;
+  localparam LIDX_W = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W;
+  localparam MARGIN_W = `SRE_THRESH_W + 4;
+
+  // ---------------------------------------------------------------------------
+  // Write window forwarding
+  // ---------------------------------------------------------------------------
+  // The youngest write to the same bank and bucket replaces the RAM word. The
+  // pending hit was compared against the op then in HD, whose table is known
+  // only now from its registered outcome.
+  wire [TABLES-1:0] hit_young;
+
+  assign hit_young = hf_hit_pending & hw_table;
+
+  // ---------------------------------------------------------------------------
+  // Bucket fields and tests
+  // ---------------------------------------------------------------------------
+  genvar table_index;
+  generate
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_bucket
+      wire [BUCKET_W-1:0] word;
+      wire                unused_reserved_bits;
+
+      assign word = hit_young[table_index] ? hw_word :
+          hf_hit_recent[table_index] ? win1_word :
+          hf_hit_oldest[table_index] ? win2_word :
+          ram_rd_data[table_index*BUCKET_W+:BUCKET_W];
+
+      assign bucket_valid[table_index] = word[`SRE_BKT_VALID_BIT];
+      assign bucket_flag[table_index] = word[`SRE_BKT_FLAG_BIT];
+      assign bucket_key[table_index*KEY_W+:KEY_W] = word[`SRE_BKT_KEY_LSB+:KEY_W];
+      assign bucket_vote_plus[table_index*VOTE_W+:VOTE_W] = word[`SRE_BKT_VPLUS_LSB+:VOTE_W];
+      assign bucket_vote_minus[table_index*VOTE_W+:VOTE_W] = word[`SRE_BKT_VMINUS_LSB+:VOTE_W];
+      assign bucket_light_index[table_index*LIDX_W+:LIDX_W] = word[`SRE_BKT_LIDX0_LSB+:LIDX_W];
+      assign bucket_match[table_index] = word[`SRE_BKT_VALID_BIT] &&
+          (word[`SRE_BKT_KEY_LSB+:KEY_W] == hf_key);
+
+      // reserved bits are written as zero
+      assign unused_reserved_bits = ^word[BUCKET_W-1:`SRE_BKT_LIDX0_LSB+LIDX_W];
+
+      sre_heavy_tests u_tests (
+          .vote_plus     (word[`SRE_BKT_VPLUS_LSB+:VOTE_W]),
+          .vote_minus    (word[`SRE_BKT_VMINUS_LSB+:VOTE_W]),
+          .increment     (hf_increment),
+          .lambda_log2   (hf_lambda_log2),
+          .lead_increment(hd_increment),
+          .sum_plain     (sum_plain[table_index*VOTE_W+:VOTE_W]),
+          .overflow_plain(overflow_plain[table_index]),
+          .sum_grow      (sum_grow[table_index*VOTE_W+:VOTE_W]),
+          .overflow_grow (overflow_grow[table_index]),
+          .minus_plain   (minus_plain[table_index*VOTE_W+:VOTE_W]),
+          .minus_charge  (minus_charge[table_index*VOTE_W+:VOTE_W]),
+          .evict_plain   (evict_plain[table_index]),
+          .evict_grow    (evict_grow[table_index]),
+          .evict_charge  (evict_charge[table_index])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Order of the four buckets
+  // ---------------------------------------------------------------------------
+  sre_heavy_order u_order (
+      .vote_plus     (bucket_vote_plus),
+      .lead_increment(hd_increment),
+      .min_plain     (min_plain),
+      .min_grow      (min_grow),
+      .min_fresh     (min_fresh)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Neighbour compares
+  // ---------------------------------------------------------------------------
+  // The op in HD is the one ahead of this op. Its bank, index and key compares
+  // are registered from here, so the decision loop carries no wide compare.
+  generate
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_shared
+      assign shared[table_index] = hd_valid && !hd_query && (hd_bank == hf_bank) &&
+          (hd_heavy_index[table_index*IDX_W+:IDX_W] == hf_heavy_index[table_index*IDX_W+:IDX_W]);
+    end
+  endgenerate
+
+  assign same_key = (hd_key == hf_key);
+
+  // ---------------------------------------------------------------------------
+  // Bucket freshly filled by the op ahead
+  // ---------------------------------------------------------------------------
+  // It holds vote+ equal to the lead increment and vote- of zero
+  wire [MARGIN_W-1:0] lead_threshold;
+  wire [MARGIN_W-1:0] fresh_margin;
+
+  assign sum_fresh = {1'b0, hd_increment} + {1'b0, hf_increment};
+  assign lead_threshold = {{(MARGIN_W - INC_W) {1'b0}}, hd_increment} << hf_lambda_log2;
+  assign fresh_margin = lead_threshold - {{(MARGIN_W - INC_W) {1'b0}}, hf_increment} - 1'b1;
+  assign evict_fresh = fresh_margin[MARGIN_W-1];
+
+endmodule
