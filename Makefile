@@ -160,7 +160,7 @@ elab:
 # -----------------------------------------------------------------------------
 # test
 # -----------------------------------------------------------------------------
-test: model-selftest $(addprefix test-,$(TESTS)) test-top
+test: model-selftest $(addprefix test-,$(TESTS)) test-top-ci
 	@echo "test: passed model-selftest $(TESTS) top ($(TB_TESTS))"
 
 .SECONDARY: $(foreach test,$(TESTS),$(BUILD)/test/$(test)/Vtest)

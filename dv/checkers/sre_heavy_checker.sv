@@ -265,9 +265,12 @@ module sre_heavy_checker #(
   c_bank_switch :
   cover property (@(posedge clk) hd_valid && hf_valid && hd_bank != hf_bank);
 
-  // Hazard counts, printed at the end of simulation
+  // Hazard counts, printed at the end of simulation. They are statistics of
+  // the checker and count across resets, so they start from an initial value.
+  /* verilator lint_off PROCASSINIT */
   longint forward_count[3] = '{default: 0};
   longint bypass_count [4] = '{default: 0};
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     if (rst_n && hf_valid) begin

@@ -19,6 +19,10 @@ package sre_tb_pkg;
   `include "sre_tb_scoreboard.svh"
   `include "sre_tb_env.svh"
   `include "sre_tb_tests.svh"
+  `include "sre_tb_tests_hazard.svh"
+  `include "sre_tb_tests_epoch.svh"
+  `include "sre_tb_tests_export.svh"
+  `include "sre_tb_tests_accuracy.svh"
 
 endpackage
 

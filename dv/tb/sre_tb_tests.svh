@@ -318,7 +318,14 @@ class sre_tb_tests;
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
-  task run(string name);
+  // A test group extends this class and overrides both methods for its own
+  // tests.
+  virtual function bit has(string name);
+    return name inside {"smoke", "key_modes", "count_modes", "heavy_rules", "random_100k",
+                        "install_flag"};
+  endfunction
+
+  virtual task run(string name);
     case (name)
       "smoke":        smoke();
       "key_modes":    key_modes();

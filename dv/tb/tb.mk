@@ -25,6 +25,14 @@ TB_CYCLES_heavy_rules   := 300000
 TB_CYCLES_random_100k   := 1000000
 TB_CYCLES_install_flag  := 100000
 
+# each test group adds its tests, seeds and limits in a fragment of its own
+include dv/tb/tests_hazard.mk dv/tb/tests_epoch.mk dv/tb/tests_export.mk \
+        dv/tb/tests_accuracy.mk
+
+# tests that fail on the current design, listed in the README as known issues;
+# test-top runs every test, and test-top-ci leaves these out
+TB_KNOWN_FAIL  ?=
+
 # -----------------------------------------------------------------------------
 # Sources
 # -----------------------------------------------------------------------------
@@ -32,7 +40,7 @@ TB_DUT_SOURCES ?= -f rtl/sre.f -f dv/sim_models.f $(wildcard dv/checkers/*.sv)
 TB_SV          := dv/tb/sre_tb_if.sv dv/tb/sre_tb_pkg.sv dv/tb/tb_top.sv
 TB_SVH         := $(wildcard dv/tb/*.svh) dv/model/sre_model_dpi.svh
 TB_C           := $(wildcard dv/model/sre_model*.c) dv/model/sre_truth.c dv/tb/sre_tb_regs.c
-TB_DEPS        := $(TB_SV) $(TB_SVH) $(TB_C) $(wildcard rtl/*.f rtl/*.vh rtl/*/*.v) \
+TB_DEPS        := $(TB_SV) $(TB_SVH) $(TB_C) $(wildcard dv/tb/*.mk) $(wildcard rtl/*.f rtl/*.vh rtl/*/*.v) \
                   $(wildcard dv/*.f dv/models/*.v dv/checkers/*.sv) sw/sre_regs.h
 
 TB_WAIVERS     := $(wildcard rtl/lint_waivers.vlt)
@@ -51,7 +59,7 @@ $(TB_BINARY): $(TB_DEPS)
 	@mkdir -p $(TB_OBJ)
 	$(VERILATOR) $(TB_FLAGS) $(TB_WAIVERS) $(TB_DUT_SOURCES) $(TB_SV) $(TB_C) -o Vtb_top
 
-.PHONY: tb-build $(addprefix test-top-,$(TB_TESTS)) test-top
+.PHONY: tb-build $(addprefix test-top-,$(TB_TESTS)) test-top test-top-ci
 
 tb-build: $(TB_BINARY)
 
@@ -66,3 +74,5 @@ $(addprefix test-top-,$(TB_TESTS)): test-top-%: $(TB_BINARY)
 	  test $$status -eq 0 && grep -q "^PASS $*$$" $(TB_BUILD)/$*.log
 
 test-top: $(addprefix test-top-,$(TB_TESTS))
+
+test-top-ci: $(addprefix test-top-,$(filter-out $(TB_KNOWN_FAIL),$(TB_TESTS)))

@@ -108,7 +108,12 @@ module tb_top;
   initial begin
     string           name;
     longint unsigned seed;
+    sre_tb_tests     groups[$];
     sre_tb_tests     tests;
+    sre_tb_tests_hazard   hazard;
+    sre_tb_tests_epoch    epochs;
+    sre_tb_tests_export   exports;
+    sre_tb_tests_accuracy accuracy;
 
     ctl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "+TEST=<name> is required");
@@ -118,7 +123,15 @@ module tb_top;
 
     regs_load();
     env   = new(ctl, rec_if, qry_if, rsp_if, axil_if, axi_if, seed);
-    tests = new(env, seed);
+    tests    = new(env, seed);
+    hazard   = new(env, seed);
+    epochs   = new(env, seed);
+    exports  = new(env, seed);
+    accuracy = new(env, seed);
+    groups   = '{tests, hazard, epochs, exports, accuracy};
+    tests    = null;
+    foreach (groups[i]) if (tests == null && groups[i].has(name)) tests = groups[i];
+    if (tests == null) $fatal(1, "unknown test %s", name);
     env.start_components();
     tests.run(name);
     $finish;

@@ -1,0 +1,18 @@
+// =============================================================================
+// sre_tb_tests_export.svh : top-level tests of export ring, errors and resets
+// =============================================================================
+
+class sre_tb_tests_export extends sre_tb_tests;
+
+  function new(sre_tb_env env, longint unsigned seed);
+    super.new(env, seed);
+  endfunction
+
+  virtual function bit has(string name);
+    return 1'b0;
+  endfunction
+
+  virtual task run(string name);
+    $fatal(1, "unknown test %s", name);
+  endtask
+endclass
