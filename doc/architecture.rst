@@ -125,7 +125,9 @@ lop_flag               1      Flag of the found bucket
 lop_vote_plus          36     vote_plus of the found bucket
 =====================  =====  =================================================
 
-For a query ``lop_index`` holds the query's own light indices.
+For a query ``lop_index`` holds the query's own light indices, and
+``lop_flag`` and ``lop_vote_plus`` are zero when ``lop_found`` is clear.
+``lop_found`` is zero for records.
 
 3.3 Light to Query
 ------------------
@@ -173,7 +175,11 @@ light_maint_rd_data    128    Row ``r`` at ``[64r +: 64]``
 =====================  =====  =================================================
 
 Read data is valid exactly SRE_MAINT_RD_LATENCY cycles after the read enable.
-The pipeline never addresses a bank while the maintenance channel owns it.
+Both units register maintenance writes once like the reads, so a write reaches
+the RAM one cycle after its enable. A read and a write of the same word issued
+in the same cycle return undefined data, so the export clears a word at least
+one cycle after its read. The pipeline never addresses a bank while the
+maintenance channel owns it.
 
 3.5 Export Hand-over
 --------------------
