@@ -2,8 +2,6 @@
 // sre_tb_env.svh : testbench environment, configuration and export checks
 // =============================================================================
 
-typedef bit [31:0] sre_tb_matrix_t[304];
-
 localparam longint unsigned MASK48 = 64'hFFFF_FFFF_FFFF;
 
 typedef struct {
@@ -63,6 +61,19 @@ class sre_tb_env;
 
   bit                   [ 15:0] next_tag;
 
+  // ---------------------------------------------------------------------------
+  // Epochs committed by the design
+  // ---------------------------------------------------------------------------
+  bit                           serving;
+  bit                           hold_service                     = 1'b0;
+  bit                           check_dropped_counter            = 1'b0;
+  int unsigned                  commits_placed;
+  int unsigned                  armed_commits;
+  int unsigned                  unarmed_commits;
+  int unsigned                  queries_moved;
+  longint                       commit_cycles              [ $];
+  sre_tb_placement_t            placements                 [ $];
+
   function new(virtual sre_tb_ctl_if ctl, virtual sre_tb_stream_if #(384) rec_vif,
                virtual sre_tb_stream_if #(144) qry_vif, virtual sre_tb_stream_if #(128) rsp_vif,
                virtual sre_tb_axil_if axil_vif, virtual sre_tb_axi_if axi_vif,
@@ -76,6 +87,7 @@ class sre_tb_env;
     mem               = new(axi_vif, ctl, seed + 5);
     sb                = new(rec_vif, qry_vif, rsp_vif, ctl);
     csr.scoreboard    = sb;
+    sb.axil_vif       = axil_vif;
     deferred_expected = 0;
   endfunction
 
@@ -363,19 +375,248 @@ class sre_tb_env;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Epochs committed by the design
+  // ---------------------------------------------------------------------------
+  // From start_lazy on, the scoreboard holds its log and a background task
+  // serves the interrupt. At each epoch-closed cause it reads the registers
+  // latched at the commit, places the boundary by the closed record total and
+  // the generation, checks the latched totals and the active configuration,
+  // and hands the closed epoch to the export check or counts it as dropped.
+  // At each export-done cause it checks the oldest pending export. Ports and
+  // the register bus must be quiet when it starts.
+  task start_lazy();
+    wait_quiet(20000);
+    wait_exports();
+    sb.lazy = 1'b1;
+    csr.write_ok(reg_irq_enable,
+                 irq_epoch_closed | irq_export_done | irq_data_error | irq_comp_error);
+    serving = 1'b1;
+    fork
+      serve_epochs();
+    join_none
+  endtask
+
+  task serve_epochs();
+    int unsigned status;
+    int unsigned idle_reads;
+    longint      rise;
+    longint      last_clear;
+    idle_reads = 0;
+    last_clear = -1;
+    forever begin
+      @(posedge ctl.clk);
+      if (!serving) break;
+      if (!ctl.irq || hold_service) continue;
+      rise = sb.irq_rise_cycle;
+      csr.read_ok(reg_irq_status, status);
+      if ((status & (irq_epoch_closed | irq_export_done | irq_data_error | irq_comp_error)) == 0)
+      begin
+        // the level can trail a clearing write by a few cycles
+        if (++idle_reads > 20) fail($sformatf("irq high with IRQ_STATUS 0x%08h", status));
+        continue;
+      end
+      idle_reads = 0;
+      if ((status & irq_epoch_closed) != 0) begin
+        // The rise of irq bounds the commit from above only when the commit
+        // alone raised it since the last clearing write.
+        sb.commit_bound = status == irq_epoch_closed && rise > last_clear ? rise : -1;
+        csr.write_ok(reg_irq_status, irq_epoch_closed);
+        last_clear = ctl.cycle;
+        serve_commit();
+      end
+      if ((status & irq_export_done) != 0) begin
+        csr.write_ok(reg_irq_status, irq_export_done);
+        last_clear = ctl.cycle;
+        serve_export();
+      end
+      if ((status & (irq_data_error | irq_comp_error)) != 0) begin
+        fail($sformatf("IRQ_STATUS 0x%08h shows an export error", status));
+        csr.write_ok(reg_irq_status, status & (irq_data_error | irq_comp_error));
+      end
+    end
+  endtask
+
+  task serve_commit();
+    int unsigned       closed_epoch;
+    int unsigned       closed_records;
+    int unsigned       closed_filtered;
+    int unsigned       low;
+    int unsigned       high;
+    int unsigned       epoch_now;
+    int unsigned       status;
+    int unsigned       mode;
+    int unsigned       length;
+    int unsigned       dropped;
+    int unsigned       seen_generation;
+    int                armed_seen;
+    longint unsigned   count;
+    longint            cycle;
+    sre_tb_placement_t placed;
+    sre_tb_export_t    closed;
+
+    cycle = ctl.cycle;
+    csr.read_ok(reg_closed_epoch, closed_epoch);
+    csr.read_ok(reg_closed_records, closed_records);
+    csr.read_ok(reg_closed_filtered, closed_filtered);
+    csr.read_ok(reg_closed_bytes_lo, low);
+    csr.read_ok(reg_closed_bytes_hi, high);
+    csr.read_ok(reg_status, status);
+    csr.read_ok(reg_act_mode, mode);
+    csr.read_ok(reg_act_epoch_len, length);
+    csr.read_ok(reg_epoch, epoch_now);
+    if (closed_epoch != sb.epoch)
+      fail($sformatf("CLOSED_EPOCH %0d, the scoreboard is in epoch %0d", closed_epoch, sb.epoch));
+    if (epoch_now != sb.epoch + 1)
+      fail($sformatf("EPOCH %0d right after the commit closing epoch %0d", epoch_now, sb.epoch));
+
+    // the generation tells whether the commit was armed
+    seen_generation = field_get(status, status_generation);
+    if (seen_generation == sb.generation) armed_seen = 0;
+    else if (seen_generation == ((sb.generation + 1) & 32'hFFFF)) armed_seen = 1;
+    else begin
+      armed_seen = -1;
+      fail(
+          $sformatf(
+          "STATUS generation %0d after a commit from generation %0d", seen_generation, sb.generation
+          ));
+    end
+
+    sb.place_commit(64'(closed_records), armed_seen, placed);
+    placements.push_back(placed);
+    commit_cycles.push_back(cycle);
+    commits_placed++;
+    queries_moved += placed.queries_moved;
+    if (placed.armed) armed_commits++;
+    else unarmed_commits++;
+
+    // totals latched at the commit
+    count = sb.stats[closed_epoch].filtered;
+    if (closed_filtered != 32'(count))
+      fail($sformatf("CLOSED_FILTERED %0d, expected %0d", closed_filtered, count));
+    count = sb.stats[closed_epoch].bytes;
+    if ({high[15:0], low} != 48'(count))
+      fail($sformatf("CLOSED_BYTES %0d, expected %0d", {high[15:0], low}, 48'(count)));
+
+    // configuration of the new epoch
+    if (field_get(
+            mode, mode_key
+        ) != sb.active.key_mode || field_get(
+            mode, mode_count
+        ) != sb.active.count_mode || field_get(
+            mode, mode_lambda
+        ) != sb.active.lambda_log2)
+      fail($sformatf(
+           "ACT_MODE 0x%08h in epoch %0d, expected key %0d count %0d lambda log2 %0d",
+           mode,
+           sb.epoch,
+           sb.active.key_mode,
+           sb.active.count_mode,
+           sb.active.lambda_log2
+           ));
+    if (length != sb.active.epoch_length)
+      fail($sformatf(
+           "ACT_EPOCH_LEN %0d in epoch %0d, expected %0d", length, sb.epoch, sb.active.epoch_length
+           ));
+    active_key_mode        = sb.active.key_mode;
+    active_count_mode      = sb.active.count_mode;
+    active_lambda_log2     = sb.active.lambda_log2;
+    generation             = sb.generation;
+    epoch_matrix[sb.epoch] = sb.active.matrix;
+    $display(
+        "[%0d] commit closing epoch %0d after %0d records: %0s, generation %0d, %0d writes near it (%0d placed before), %0d queries answered in the new epoch (earliest %0d cycles before irq rose)",
+        cycle, closed_epoch, closed_records, placed.armed ? "armed" : "not armed", sb.generation,
+        placed.ambiguous_writes, placed.writes_before, placed.queries_moved, placed.moved_lead);
+
+    // hand-over of the closed bank
+    closed.epoch      = closed_epoch;
+    closed.light      = sb.light_enable;
+    closed.data_error = 1'b0;
+    if (sb.export_enable) begin
+      exported_expected++;
+      pending_exports.push_back(closed);
+      export_checking = 1'b1;
+    end else begin
+      dropped_expected++;
+      sre_model_epoch_free(closed_epoch);
+      if (check_dropped_counter) begin
+        wait_cycles(40);
+        read_counter(CNT_DROPPED, count);
+        if (count != 64'(dropped_expected))
+          fail($sformatf(
+               "DROPPED reads %0d after epoch %0d was dropped, expected %0d",
+               count,
+               closed_epoch,
+               dropped_expected
+               ));
+      end
+    end
+  endtask
+
+  task serve_export();
+    sre_tb_export_t export_item;
+    int unsigned    slot;
+    if (pending_exports.size() == 0) begin
+      fail("export done with no epoch handed over for export");
+      return;
+    end
+    export_item = pending_exports.pop_front();
+    slot = producer;
+    check_slot(export_item, slot);
+    export_checking = pending_exports.size() > 0;
+  endtask
+
+  // swap command while traffic may be running, placed by the background task
+  task request_swap();
+    csr.write_ok(reg_ctrl, ctrl_enables() | ctrl_swap);
+  endtask
+
+  // arm bit set without reading it back, as a commit may take it at once
+  task arm_write();
+    csr.write_ok(reg_ctrl, ctrl_enables() | ctrl_arm);
+    armed = 1'b1;
+  endtask
+
+  task wait_epoch(int unsigned number, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (sb.epoch < number) begin
+      @(posedge ctl.clk);
+      if (++waited > limit)
+        $fatal(
+            1,
+            "epoch %0d not placed after %0d cycles, scoreboard in epoch %0d",
+            number,
+            limit,
+            sb.epoch
+        );
+    end
+  endtask
+
+  // Ends a lazy test: traffic drains, a command swap closes the last epoch,
+  // its export is checked and the background task stops. The timer must be
+  // off in the active configuration.
+  task finish_lazy(int unsigned min_exports, longint min_responses, string name);
+    int unsigned target;
+    wait_quiet(40000);
+    wait_exports();
+    if (sb.active.epoch_length != 0) fail("finish_lazy with the epoch timer still running");
+    target = sb.epoch + 1;
+    request_swap();
+    wait_epoch(target, 20000);
+    wait_exports();
+    serving = 1'b0;
+    wait_cycles(4);
+    finish(min_exports, min_responses, name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Export check
   // ---------------------------------------------------------------------------
   task check_export();
-    sre_tb_export_t         export_item;
-    int unsigned            value;
-    int unsigned            waited;
-    int unsigned            slot;
-    bit             [ 63:0] slot_address;
-    bit             [ 63:0] comp_address;
-    bit             [511:0] comp_expected;
-    bit             [511:0] comp_seen;
-    int unsigned            beat_count;
-    int unsigned            mismatches;
+    sre_tb_export_t export_item;
+    int unsigned    value;
+    int unsigned    waited;
+    int unsigned    slot;
 
     export_item = pending_exports.pop_front();
     slot = producer;
@@ -396,6 +637,21 @@ class sre_tb_env;
     csr.write_ok(reg_irq_status, irq_export_done);
     csr.read_ok(reg_irq_pending, value);
     if ((value & irq_export_done) != 0) fail("IRQ_PENDING.export_done still set after clearing");
+    check_slot(export_item, slot);
+    export_checking = pending_exports.size() > 0;
+  endtask
+
+  // Producer index, completion record, every beat of the slot and the
+  // invariants of an export that has finished, then the slot is freed.
+  task check_slot(sre_tb_export_t export_item, int unsigned slot);
+    int unsigned         value;
+    bit          [ 63:0] slot_address;
+    bit          [ 63:0] comp_address;
+    bit          [511:0] comp_expected;
+    bit          [511:0] comp_seen;
+    int unsigned         beat_count;
+    int unsigned         mismatches;
+
     csr.read_ok(reg_producer, value);
     producer = (slot + 1) % ring_count;
     if (value != producer) fail($sformatf("PRODUCER %0d, expected %0d", value, producer));
@@ -465,7 +721,6 @@ class sre_tb_env;
         "[%0d] epoch %0d exported to slot %0d and checked: %0d beats, %0d records, %0d filtered, %0d evictions, %0d valid buckets",
         ctl.cycle, export_item.epoch, slot, beat_count, comp_seen[159:128], comp_seen[191:160],
         comp_seen[223:192], valid_buckets);
-    export_checking = pending_exports.size() > 0;
   endtask
 
   function void report_completion(int unsigned epoch, bit [511:0] want, bit [511:0] got);

@@ -2,17 +2,954 @@
 // sre_tb_tests_epoch.svh : top-level tests of epochs, swaps, configuration and queries
 // =============================================================================
 
+// one bucket of the query_evict predictor
+typedef struct {
+  bit              valid;
+  bit [127:0]      key;
+  longint unsigned vote_plus;
+  longint unsigned vote_minus;
+} sre_tb_slot_t;
+
 class sre_tb_tests_epoch extends sre_tb_tests;
+
+  localparam real CLOCK_HZ = 384.0e6;
+
+  // kinds of a query placed behind a record in query_evict
+  localparam int AIM_VICTIM = 1;
+  localparam int AIM_INSTALLED = 2;
+  localparam int AIM_MATCHED = 3;
+  localparam int AIM_CHARGED = 4;
+
+  bit feeding;
 
   function new(sre_tb_env env, longint unsigned seed);
     super.new(env, seed);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Both sources offer a beat in every cycle and the sink never stalls.
+  task saturate(bit queries_on);
+    set_rates(100, queries_on ? 100 : 0, 100);
+    env.records.pause_permille = 0;
+    env.sink.stall_permille    = 0;
+  endtask
+
+  task push_records(int unsigned count, sre_tb_lengths_t kind);
+    bit [383:0] recs[$];
+    make_records(recs, count, kind);
+    foreach (recs[i]) env.records.queue.push_back(recs[i]);
+  endtask
+
+  // query keys of the active and of the shadow key mode, so that queries
+  // around a mode change find keys of either epoch
+  task push_queries(int unsigned count);
+    bit [143:0] qrys[$];
+    make_queries(qrys, count, env.sb.active.key_mode);
+    foreach (qrys[i]) begin
+      if (rng.chance(40)) begin
+        bit [127:0] key;
+        key = record_key(make_record(rng.skewed(pool.size()), LENGTHS_TYPICAL),
+                         env.sb.shadow.key_mode);
+        qrys[i] = env.make_query(key);
+      end
+      env.queries.queue.push_back(qrys[i]);
+    end
+  endtask
+
+  // keeps both sources busy in the background until feeding is cleared
+  task start_feeding(int unsigned record_floor, int unsigned query_floor);
+    feeding = 1'b1;
+    fork
+      while (feeding) begin
+        if (env.records.queue.size() < record_floor)
+          push_records(record_floor,
+                       env.sb.active.count_mode == 1 ? LENGTHS_WIDE : LENGTHS_TYPICAL);
+        if (env.queries.queue.size() < query_floor) push_queries(query_floor);
+        env.wait_cycles(200);
+      end
+    join_none
+  endtask
+
+  task stop_feeding();
+    feeding = 1'b0;
+    env.wait_cycles(400);
+    drain_sources();
+  endtask
+
+  // drops what the sources still hold, apart from a beat on offer
+  function void drain_sources();
+    while (env.records.queue.size() > 1) void'(env.records.queue.pop_back());
+    while (env.queries.queue.size() > 1) void'(env.queries.queue.pop_back());
+  endfunction
+
+  // rate over the window that just ended, in records per cycle and per second
+  function void report_rate(string name, int unsigned need);
+    real per_cycle;
+    per_cycle = real'(env.sb.rate_records) / real'(env.sb.rate_cycles);
+    $display(
+        "[%0d] %s: %0d records in %0d cycles, %.5f records per cycle, %.1f million records per second at 384 MHz, fewest in 16 cycles %0d (need %0d), %0d queries (%.5f per cycle), %0d cycles without a record offered, %0d offered but not taken",
+        env.ctl.cycle, name, env.sb.rate_records, env.sb.rate_cycles, per_cycle,
+        per_cycle * CLOCK_HZ / 1.0e6, env.sb.rate_worst, need, env.sb.rate_queries,
+        real'(env.sb.rate_queries) / real'(env.sb.rate_cycles), env.sb.rate_gaps, env.sb.rate_lost);
+    if (env.sb.rate_cycles < 100000)
+      env.fail($sformatf("rate window of %0d cycles, 100000 needed", env.sb.rate_cycles));
+    if (env.sb.rate_gaps != 0)
+      env.fail($sformatf("record source idle in %0d cycles of the window", env.sb.rate_gaps));
+    if (env.sb.rate_records * 16 < env.sb.rate_cycles * longint'(need))
+      env.fail($sformatf(
+               "record rate %0d in %0d cycles is below %0d of 16",
+               env.sb.rate_records,
+               env.sb.rate_cycles,
+               need
+               ));
+    if (env.sb.rate_violations != 0)
+      env.fail($sformatf(
+               "%0d runs of 16 cycles with fewer than %0d records", env.sb.rate_violations, need));
+  endfunction
+
+  task wait_records(longint count, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (env.sb.records_accepted < count) begin
+      env.wait_cycles(1);
+      if (++waited > limit) $fatal(1, "only %0d records accepted", env.sb.records_accepted);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // qry_saturated
+  // ---------------------------------------------------------------------------
+  // Both ports offer a beat in every cycle for more than 100,000 cycles. Query
+  // order and every response are checked by the scoreboard, and the record
+  // rate must reach 15 of 16 over the window and in every run of 16 cycles.
+  task qry_saturated();
+    saturate(1'b1);
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(2000, 85, 10);
+    push_records(110000, LENGTHS_TYPICAL);
+    push_queries(7400);
+
+    wait_records(1, 5000);
+    env.wait_cycles(32);
+    env.sb.rate_start(15);
+    env.wait_cycles(100016);
+    env.sb.rate_stop();
+    if (env.records.queue.size() == 0 || env.queries.queue.size() == 0)
+      env.fail("a source ran dry inside the rate window");
+    if (env.sb.rate_queries * 32 < env.sb.rate_cycles)
+      env.fail(
+          $sformatf(
+          "query port took only %0d queries in %0d cycles", env.sb.rate_queries, env.sb.rate_cycles
+          ));
+    report_rate("qry_saturated", 15);
+
+    drain_sources();
+    env.command_swap();
+    env.finish(2, 6000, "qry_saturated");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // rec_idle_rate
+  // ---------------------------------------------------------------------------
+  // Query port idle and record port saturated: a record must be taken in
+  // every cycle of the window. Queries afterwards check the state.
+  task rec_idle_rate();
+    bit [383:0] none[$];
+    bit [143:0] qrys[$];
+
+    saturate(1'b0);
+    env.bring_up(env.random_matrix(), 2, 1, 3, 1'b1);
+    make_pool(3000, 60, 35);
+    push_records(100200, LENGTHS_WIDE);
+
+    wait_records(1, 5000);
+    env.sb.rate_start(16);
+    env.wait_cycles(100016);
+    env.sb.rate_stop();
+    if (env.records.queue.size() == 0) env.fail("record source ran dry inside the rate window");
+    if (env.sb.rate_queries != 0) env.fail("query taken in a window without queries");
+    report_rate("rec_idle_rate", 16);
+
+    env.wait_quiet(20000);
+    set_rates(70, 100, 70);
+    make_queries(qrys, 300, env.active_key_mode);
+    env.run_traffic(none, qrys);
+    env.command_swap();
+    env.finish(2, 300, "rec_idle_rate");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // rsp_stall
+  // ---------------------------------------------------------------------------
+  // m_axis_rsp_tready is held low for 10,000 cycles while both sources offer
+  // a beat in every cycle. The record port may lose only one cycle per query
+  // taken, and no more queries are taken than credits were free.
+  task rsp_stall();
+    longint outstanding;
+    longint responses;
+
+    saturate(1'b1);
+    env.bring_up(env.random_matrix(), 0, 0, 2, 1'b1);
+    make_pool(1500, 90, 5);
+    push_records(40000, LENGTHS_TYPICAL);
+    push_queries(2600);
+
+    wait_records(1, 5000);
+    env.wait_cycles(5000);
+    env.sink.hold = 1'b1;
+    env.wait_cycles(1);
+    outstanding = env.sb.outstanding_queries();
+    responses   = env.sb.responses_seen;
+    env.sb.rate_start(0);
+    env.wait_cycles(10000);
+    env.sb.rate_stop();
+    $display(
+        "[%0d] rsp_stall: %0d responses due at the stall, %0d queries taken and %0d records in %0d stalled cycles, record port lost %0d cycles, %0d without a record offered",
+        env.ctl.cycle, outstanding, env.sb.rate_queries, env.sb.rate_records, env.sb.rate_cycles,
+        env.sb.rate_lost, env.sb.rate_gaps);
+    if (env.sb.responses_seen != responses) env.fail("response taken while tready was low");
+    if (env.sb.rate_gaps != 0)
+      env.fail($sformatf("record source idle in %0d stalled cycles", env.sb.rate_gaps));
+    if (outstanding + env.sb.rate_queries > 4)
+      env.fail($sformatf(
+               "%0d queries taken during the stall with %0d responses already due",
+               env.sb.rate_queries,
+               outstanding
+               ));
+    if (env.sb.rate_queries == 0 && outstanding < 4)
+      env.fail("no query taken during the stall although credits were free");
+    // a query taken just before the window may cost its cycle inside it
+    if (env.sb.rate_lost > env.sb.rate_queries + 1)
+      env.fail($sformatf(
+               "record port lost %0d cycles during the stall with %0d queries taken",
+               env.sb.rate_lost,
+               env.sb.rate_queries
+               ));
+    if (env.queries.queue.size() == 0) env.fail("query source ran dry during the stall");
+
+    env.sink.hold = 1'b0;
+    env.wait_cycles(3000);
+    drain_sources();
+    env.command_swap();
+    env.finish(2, 400, "rsp_stall");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // query_evict
+  // ---------------------------------------------------------------------------
+  // All heavy columns are zero, so every key owns bucket 0 of all four
+  // sub-tables, and a small key pool keeps installing, matching, charging and
+  // evicting there. A predictor of that bucket set picks, for some records, a
+  // query for the key it evicts, the key it installs or matches, or the key it
+  // charges. The query is offered together with the record, so that both are
+  // taken in the same cycle (record first), or in the cycle after it with the
+  // record port held. The model's own response confirms every eviction aimed
+  // at.
+  local sre_tb_slot_t slots[4];
+
+  local function void predictor_clear();
+    foreach (slots[t]) begin
+      slots[t].valid      = 1'b0;
+      slots[t].key        = '0;
+      slots[t].vote_plus  = 0;
+      slots[t].vote_minus = 0;
+    end
+  endfunction
+
+  // applies one record, returns the outcome and the key it displaced or charged
+  local function int predict(bit [127:0] key, longint unsigned increment, int lambda_log2,
+                             output bit [127:0] other);
+    int smallest;
+    other = '0;
+    foreach (slots[t]) begin
+      if (slots[t].valid && slots[t].key == key) begin
+        slots[t].vote_plus += increment;
+        return AIM_MATCHED;
+      end
+    end
+    foreach (slots[t]) begin
+      if (!slots[t].valid) begin
+        slots[t].valid      = 1'b1;
+        slots[t].key        = key;
+        slots[t].vote_plus  = increment;
+        slots[t].vote_minus = 0;
+        return AIM_INSTALLED;
+      end
+    end
+    smallest = 0;
+    for (int t = 1; t < 4; t++) if (slots[t].vote_plus < slots[smallest].vote_plus) smallest = t;
+    other = slots[smallest].key;
+    if (slots[smallest].vote_minus + increment >= (slots[smallest].vote_plus << lambda_log2)) begin
+      slots[smallest].key        = key;
+      slots[smallest].vote_plus  = increment;
+      slots[smallest].vote_minus = 0;
+      return AIM_VICTIM;
+    end
+    slots[smallest].vote_minus += increment;
+    return AIM_CHARGED;
+  endfunction
+
+  task query_evict();
+    sre_tb_matrix_t words;
+    sre_tb_lockstep lockstep;
+    int             modes        [4] [2] = '{'{0, 1}, '{1, 1}, '{0, 2}, '{1, 3}};
+    int             aimed        [5];
+    int             same_cycle   [5];
+    int             next_cycle   [5];
+    int             victims_gone;
+    int             reversed;
+
+    words = env.random_matrix();
+    for (int c = 0; c < 44; c++) for (int w = 0; w < 4; w++) words[4*c+w] = 32'h0;
+    set_rates(100, 100, 100);
+    env.sink.stall_permille = 0;
+    env.bring_up(words, 0, modes[0][0], modes[0][1], 1'b1);
+    make_pool(24, 100, 0);
+    env.records.external = 1'b1;
+    env.queries.external = 1'b1;
+    lockstep = new(env.records.vif, env.queries.vif, env.ctl);
+    foreach (aimed[i]) begin
+      aimed[i] = 0;
+      same_cycle[i] = 0;
+      next_cycle[i] = 0;
+    end
+    victims_gone = 0;
+    reversed = 0;
+
+    for (int phase = 0; phase < 4; phase++) begin
+      sre_tb_step_t        steps       [$];
+      bit           [15:0] tags        [$];
+      int                  kinds       [$];
+      int                  last_pair;
+      int                  query_steps;
+
+      predictor_clear();
+      last_pair = -100;
+      for (int n = 0; n < 2500; n++) begin
+        sre_tb_step_t            step;
+        bit              [383:0] rec;
+        bit              [127:0] key;
+        bit              [127:0] other;
+        bit              [127:0] target;
+        longint unsigned         increment;
+        int                      outcome;
+
+        rec = make_record(rng.chance(70) ? rng.below(pool.size()) : rng.skewed(pool.size()),
+                          LENGTHS_TYPICAL);
+        key = record_key(rec, 0);
+        increment = modes[phase][0] == 1 ? longint'(record_length(rec)) : 1;
+        outcome = predict(key, increment, modes[phase][1], other);
+
+        step.has_record = 1'b1;
+        step.record = rec;
+        step.has_query = 1'b0;
+        step.aligned = 1'b0;
+        step.kind = 0;
+        if (n - last_pair >= 17 && (outcome == AIM_VICTIM || rng.chance(15))) begin
+          target = outcome == AIM_VICTIM || outcome == AIM_CHARGED ? other : key;
+          if (outcome == AIM_VICTIM && rng.chance(30)) begin
+            target  = key;
+            outcome = AIM_INSTALLED;
+          end
+          step.query   = env.make_query(target);
+          step.aligned = 1'b1;
+          step.kind    = outcome;
+          last_pair    = n;
+          tags.push_back(step.query[143:128]);
+          kinds.push_back(outcome);
+          if (rng.chance(70)) begin
+            step.has_query = 1'b1;
+            steps.push_back(step);
+          end else begin
+            sre_tb_step_t behind;
+            behind = step;
+            step.aligned = 1'b0;
+            steps.push_back(step);
+            behind.has_record = 1'b0;
+            behind.has_query  = 1'b1;
+            steps.push_back(behind);
+          end
+        end else begin
+          steps.push_back(step);
+        end
+      end
+
+      lockstep.run(steps, 2000);
+      env.wait_quiet(20000);
+      env.sb.flush();
+
+      // how each aimed query was taken, and whether the model saw the eviction
+      query_steps = 0;
+      foreach (steps[i]) begin
+        int taken;
+        if (!steps[i].has_query) continue;
+        taken = lockstep.order[query_steps];
+        aimed[kinds[query_steps]]++;
+        if (taken == 0) same_cycle[kinds[query_steps]]++;
+        else if (taken == 2) reversed++;
+        else next_cycle[kinds[query_steps]]++;
+        if (kinds[query_steps] == AIM_VICTIM && (taken == 0 || taken == 3) &&
+            env.sb.expected_of_tag.exists(
+                tags[query_steps]
+            ) && env.sb.expected_of_tag[tags[query_steps]][56] == 1'b0)
+          victims_gone++;
+        query_steps++;
+      end
+      env.check_counters();
+      if (phase < 3) stage(0, modes[phase+1][0], modes[phase+1][1], 1'b1);
+      env.command_swap();
+    end
+
+    $display(
+        "[%0d] query_evict: aimed at evicted keys %0d (same cycle %0d, next cycle %0d, %0d confirmed gone by the model), installed %0d (%0d, %0d), matched %0d (%0d, %0d), charged %0d (%0d, %0d), %0d queries taken before their record",
+        env.ctl.cycle, aimed[AIM_VICTIM], same_cycle[AIM_VICTIM], next_cycle[AIM_VICTIM],
+        victims_gone, aimed[AIM_INSTALLED], same_cycle[AIM_INSTALLED], next_cycle[AIM_INSTALLED],
+        aimed[AIM_MATCHED], same_cycle[AIM_MATCHED], next_cycle[AIM_MATCHED], aimed[AIM_CHARGED],
+        same_cycle[AIM_CHARGED], next_cycle[AIM_CHARGED], reversed);
+    if (victims_gone < 40)
+      env.fail($sformatf(
+               "only %0d queries right behind an eviction found the key gone", victims_gone));
+    for (int kind = AIM_VICTIM; kind <= AIM_CHARGED; kind++)
+      if (same_cycle[kind] + next_cycle[kind] < 10)
+        env.fail($sformatf(
+                 "only %0d queries of kind %0d right behind their record",
+                 same_cycle[kind] + next_cycle[kind],
+                 kind
+                 ));
+    env.records.external = 1'b0;
+    env.queries.external = 1'b0;
+    env.finish(5, 200, "query_evict");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // swap_in_flight
+  // ---------------------------------------------------------------------------
+  // Command swaps while both sources offer a beat in every cycle, each with a
+  // new key mode and count mode (the first from IPv4 5-tuple in packets to
+  // IPv6 /64 in bytes), some with new matrices. The design places every
+  // boundary itself. The scoreboard finds it by the closed record total and
+  // puts each query near it in the epoch that its response names.
+  task swap_in_flight();
+    int modes[6][3] = '{'{1, 1, 2}, '{0, 0, 4}, '{3, 1, 5}, '{2, 0, 1}, '{1, 0, 3}, '{0, 1, 3}};
+    int unsigned boundary_queries;
+
+    saturate(1'b1);
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(3000, 50, 45);
+    env.start_lazy();
+    start_feeding(6000, 400);
+
+    foreach (modes[i]) begin
+      int unsigned target;
+      env.wait_cycles(2000);
+      if (i % 2 == 0) env.write_matrix(env.random_matrix());
+      env.write_mode(modes[i][0], modes[i][1], modes[i][2]);
+      env.arm_write();
+      while (env.export_checking) env.wait_cycles(1);
+      env.wait_cycles(rng.range(200, 1200));
+      if (env.records.queue.size() == 0) env.fail("record source ran dry before a swap");
+      target = env.sb.epoch + 1;
+      env.request_swap();
+      env.wait_epoch(target, 20000);
+      if (env.sb.active.key_mode != modes[i][0] || env.sb.active.count_mode != modes[i][1])
+        env.fail($sformatf("epoch %0d did not take the armed modes", env.sb.epoch));
+    end
+
+    // swaps timed against the query stream, so that a query is taken within
+    // a few cycles of the commit
+    for (int i = 0; i < 10; i++) begin
+      int unsigned target;
+      env.wait_cycles(1500);
+      env.write_mode(i % 2 == 0 ? 1 : 0, i % 4 < 2 ? 1 : 0, 3);
+      env.arm_write();
+      while (env.export_checking) env.wait_cycles(1);
+      target = env.sb.epoch + 1;
+      timed_swap(i - 8);
+      env.wait_epoch(target, 20000);
+      $display(
+          "[%0d] swap_in_flight: swap offered %0d cycles from the next query, %0d queries between the epochs' records, %0d of them answered in the new epoch",
+          env.ctl.cycle, i - 8,
+          env.placements[env.placements.size()-1].queries_kept + env.placements[env.placements.size()-1].queries_moved,
+          env.placements[env.placements.size()-1].queries_moved);
+    end
+    env.wait_cycles(3000);
+    stop_feeding();
+
+    boundary_queries = 0;
+    foreach (env.placements[i])
+      boundary_queries += env.placements[i].queries_moved + env.placements[i].queries_kept;
+    $display(
+        "[%0d] swap_in_flight: %0d commits placed, %0d queries between the last and first record of two epochs, %0d of them answered in the new epoch",
+        env.ctl.cycle, env.commits_placed, boundary_queries, env.queries_moved);
+    if (env.commits_placed < 16) env.fail("fewer than 16 commits placed");
+    if (boundary_queries == 0) env.fail("no query fell between the records of two epochs");
+    env.finish_lazy(17, 5000, "swap_in_flight");
+  endtask
+
+  // Waits for a query handshake and writes the swap command so that its own
+  // handshake falls offset cycles from the next query the limiter allows.
+  task timed_swap(int offset);
+    virtual sre_tb_axil_if          vif;
+    virtual sre_tb_stream_if #(144) qry_vif;
+    longint                         query_cycle;
+    longint                         swap_cycle;
+    int unsigned                    waited;
+
+    vif = env.csr.vif;
+    qry_vif = env.queries.vif;
+    env.hold_service = 1'b1;
+    env.wait_cycles(8);
+    waited = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (qry_vif.tvalid && qry_vif.tready) break;
+      if (++waited > 2000) $fatal(1, "no query taken before a timed swap");
+    end
+    query_cycle = env.ctl.cycle;
+    while (env.ctl.cycle + 1 < query_cycle + 16 + longint'(offset)) @(posedge vif.clk);
+    bus_single(reg_ctrl, env.ctrl_enables() | ctrl_swap, swap_cycle);
+    env.hold_service = 1'b0;
+  endtask
+
+  // one register write driven on the bus directly, the caller holding the bus
+  task bus_single(int unsigned address, int unsigned value, output longint cycle);
+    virtual sre_tb_axil_if vif;
+    int unsigned           waited;
+    bit                    aw_done;
+    bit                    w_done;
+
+    vif = env.csr.vif;
+    vif.awaddr  <= 12'(address);
+    vif.wdata   <= value;
+    vif.wstrb   <= 4'hF;
+    vif.awvalid <= 1'b1;
+    vif.wvalid  <= 1'b1;
+    vif.bready  <= 1'b1;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    waited  = 0;
+    while (!(aw_done && w_done)) begin
+      @(posedge vif.clk);
+      if (vif.awvalid && vif.awready) begin
+        aw_done = 1'b1;
+        vif.awvalid <= 1'b0;
+      end
+      if (vif.wvalid && vif.wready) begin
+        w_done = 1'b1;
+        vif.wvalid <= 1'b0;
+      end
+      if (++waited > 200) $fatal(1, "write to 0x%03h not taken", address);
+    end
+    cycle  = env.ctl.cycle;
+    waited = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.bvalid && vif.bready) begin
+        if (vif.bresp != 2'b00)
+          env.fail($sformatf("write to 0x%03h answered %0d", address, vif.bresp));
+        break;
+      end
+      if (++waited > 200) $fatal(1, "write to 0x%03h not answered", address);
+    end
+    vif.bready <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // cfg_rewrite
+  // ---------------------------------------------------------------------------
+  // Timer swaps every 20,000 cycles while software rewrites all 304 matrix
+  // words and the mode, arming some sets and not others, with traffic and
+  // queries running. Exports never defer at that length. Each commit's
+  // generation decides, by the model, which side of it the writes fell on.
+  task cfg_rewrite();
+    longint rewrite_start[$];
+    longint rewrite_end  [$];
+    int     during;
+
+    random_rates();
+    env.sink.stall_permille = 1;
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(2500, 55, 40);
+    env.start_lazy();
+    start_feeding(3000, 200);
+
+    csr_shadow_write(reg_cfg_epoch_len, 20000);
+    env.arm_write();
+    env.request_swap();
+    env.wait_epoch(env.sb.epoch + 1, 20000);
+
+    while (env.commits_placed < 11) begin
+      sre_tb_matrix_t words;
+      bit             slow;
+      int unsigned    mode;
+      words = env.random_matrix();
+      slow  = rng.chance(50);
+      rewrite_start.push_back(env.ctl.cycle);
+      for (int i = 0; i < 304; i++) begin
+        csr_shadow_write(reg_matrix_base + 4 * i, words[i]);
+        if (slow) env.wait_cycles(rng.below(40));
+      end
+      mode = field_put(rng.below(4), mode_key) | field_put(rng.below(2), mode_count) |
+          field_put(rng.chance(10) ? rng.below(8) : rng.range(1, 5), mode_lambda);
+      csr_shadow_write(reg_cfg_mode, mode);
+      csr_shadow_write(reg_cfg_epoch_len, 20000);
+      rewrite_end.push_back(env.ctl.cycle);
+      if (rng.chance(60)) begin
+        int unsigned target;
+        env.arm_write();
+        target = env.sb.epoch + 1;
+        if (rng.chance(50)) env.wait_epoch(target, 60000);
+      end
+      env.wait_cycles(rng.below(12000));
+      random_rates();
+      env.sink.stall_permille = 1;
+    end
+
+    // timer off, then the last epoch closes by command
+    csr_shadow_write(reg_cfg_epoch_len, 0);
+    env.arm_write();
+    while (env.sb.active.epoch_length != 0) env.wait_cycles(100);
+    stop_feeding();
+
+    during = 0;
+    foreach (env.commit_cycles[c])
+      foreach (rewrite_start[r])
+        if (env.commit_cycles[c] > rewrite_start[r] && env.commit_cycles[c] < rewrite_end[r] + 20)
+          during++;
+    for (int c = 1; c < env.commit_cycles.size(); c++) begin
+      longint gap;
+      gap = env.commit_cycles[c] - env.commit_cycles[c-1];
+      if (gap < 19000 || gap > 21500) begin
+        env.fail($sformatf("timer commits %0d cycles apart with an epoch length of 20000", gap));
+      end
+    end
+    $display(
+        "[%0d] cfg_rewrite: %0d commits (%0d armed, %0d not armed), %0d during a rewrite, %0d rewrites",
+        env.ctl.cycle, env.commits_placed, env.armed_commits, env.unarmed_commits, during,
+        rewrite_start.size());
+    if (env.armed_commits < 3 || env.unarmed_commits < 3)
+      env.fail("too few armed or unarmed commits");
+    if (during < 1) env.fail("no commit fell inside a rewrite");
+    env.finish_lazy(10, 1000, "cfg_rewrite");
+  endtask
+
+  // shadow write with the mirror of the environment kept in step
+  task csr_shadow_write(int unsigned address, int unsigned data);
+    env.csr.write_ok(address, data);
+    env.armed = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // cfg_commit_race
+  // ---------------------------------------------------------------------------
+  // A command swap is written and, 0 to 4 cycles after its handshake, a write
+  // to CFG_MODE, to a matrix word or of the arm bit is offered on the bus
+  // behind it. The generation at the commit says on which side the write
+  // landed. The model, fed the write on that side, must then agree with the
+  // active mode, every response and every export, and the register must read
+  // back the written value.
+  task cfg_commit_race();
+    int early[3];
+    int late [3];
+
+    set_rates(100, 60, 90);
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(2000, 60, 35);
+    env.start_lazy();
+    start_feeding(3000, 200);
+
+    foreach (early[i]) begin
+      early[i] = 0;
+      late[i]  = 0;
+    end
+
+    for (int round = 0; round < 21; round++) begin
+      int                kind;
+      int                offset;
+      int unsigned       address;
+      int unsigned       value;
+      int unsigned       readback;
+      int unsigned       target;
+      int unsigned       swap_value;
+      longint            swap_cycle;
+      longint            raced_cycle;
+      longint            irq_cycle;
+      bit                landed_before;
+      sre_tb_placement_t placed;
+
+      kind   = round % 3;
+      offset = round / 3 - 2;
+
+      // next shadow set, armed unless the arm bit is the write that races
+      env.wait_cycles(rng.range(500, 2000));
+      if (rng.chance(50)) begin
+        for (int i = 0; i < 8; i++)
+        csr_shadow_write(reg_matrix_base + 4 * rng.below(304), rng.next32());
+      end
+      csr_shadow_write(reg_cfg_mode, field_put(rng.below(4), mode_key) | field_put(
+                       rng.below(2), mode_count) | field_put(rng.range(1, 5), mode_lambda));
+      if (kind != 2) env.arm_write();
+
+      case (kind)
+        0: begin
+          address = reg_cfg_mode;
+          value = field_put(rng.below(4), mode_key) | field_put(rng.below(2), mode_count) |
+              field_put(rng.range(1, 5), mode_lambda);
+        end
+        1: begin
+          address = reg_matrix_base + 4 * rng.below(304);
+          value   = rng.next32();
+        end
+        default: begin
+          address = reg_ctrl;
+          value   = env.ctrl_enables() | ctrl_arm;
+        end
+      endcase
+
+      while (env.export_checking) env.wait_cycles(1);
+      env.wait_cycles(50);
+      target = env.sb.epoch + 1;
+      swap_value = env.ctrl_enables() | ctrl_swap;
+      if (offset >= 0)
+        bus_pair(reg_ctrl, swap_value, address, value, offset, swap_cycle, raced_cycle, irq_cycle);
+      else
+        bus_pair(address, value, reg_ctrl, swap_value, -offset - 1, raced_cycle, swap_cycle,
+                 irq_cycle);
+      env.wait_epoch(target, 20000);
+      placed = env.placements[env.placements.size()-1];
+
+      landed_before = raced_cycle <= placed.last_before_cycle;
+      if (landed_before) early[kind]++;
+      else late[kind]++;
+      $display(
+          "[%0d] cfg_commit_race: round %0d, %0s taken %0d cycles after the swap (offered %0d), irq %0d cycles after the swap, landed %0s the load",
+          env.ctl.cycle, round,
+          kind == 0 ? "CFG_MODE" : kind == 1 ? "a matrix word" : "the arm bit",
+          raced_cycle - swap_cycle, offset, irq_cycle < 0 ? -1 : irq_cycle - swap_cycle,
+          landed_before ? "before" : "after");
+      if (irq_cycle >= 0 && raced_cycle >= irq_cycle && landed_before)
+        env.fail(
+            $sformatf(
+            "round %0d: a write taken after irq showed the commit landed before the load", round));
+      if (offset < 0 && !landed_before)
+        env.fail($sformatf(
+                 "round %0d: a write taken before the swap command landed after the load", round));
+      if (placed.ambiguous_writes < 2)
+        env.fail($sformatf(
+                 "round %0d: %0d writes near the commit, the swap and the raced one expected",
+                 round,
+                 placed.ambiguous_writes
+                 ));
+
+      // nothing lost
+      if (kind == 2) begin
+        env.csr.read_ok(reg_status, readback);
+        if (((readback & status_armed) != 0) != env.sb.armed)
+          env.fail($sformatf(
+                   "STATUS.armed %0d after the race, expected %0d",
+                   (readback & status_armed) != 0,
+                   env.sb.armed
+                   ));
+      end else begin
+        env.csr.read_ok(address, readback);
+        if (kind == 0 ? field_get(
+                readback, mode_key
+            ) != field_get(
+                value, mode_key
+            ) || field_get(
+                readback, mode_count
+            ) != field_get(
+                value, mode_count
+            ) || field_get(
+                readback, mode_lambda
+            ) != field_get(
+                value, mode_lambda
+            ) : readback != value)
+          env.fail($sformatf(
+                   "register 0x%03h reads 0x%08h after the race, 0x%08h written",
+                   address,
+                   readback,
+                   value
+                   ));
+      end
+    end
+
+    // the last raced values go into one more armed epoch
+    env.wait_cycles(1000);
+    env.arm_write();
+    while (env.export_checking) env.wait_cycles(1);
+    env.request_swap();
+    env.wait_epoch(env.sb.epoch + 1, 20000);
+    env.wait_cycles(3000);
+    stop_feeding();
+
+    $display(
+        "[%0d] cfg_commit_race: landed before/after the load: CFG_MODE %0d/%0d, matrix %0d/%0d, arm %0d/%0d",
+        env.ctl.cycle, early[0], late[0], early[1], late[1], early[2], late[2]);
+    env.finish_lazy(22, 800, "cfg_commit_race");
+  endtask
+
+  // Two register writes driven on the bus directly, the second offered gap
+  // cycles after the handshake of the first without waiting for its response,
+  // so that the spacing is exact. Returns the handshake cycles (as the monitor
+  // counts them) and the cycle in which irq rose, or -1. The background task
+  // is held, and nothing else may use the bus meanwhile.
+  task bus_pair(int unsigned first_address, int unsigned first_value, int unsigned second_address,
+                int unsigned second_value, int gap, output longint first_cycle,
+                output longint second_cycle, output longint irq_cycle);
+    virtual sre_tb_axil_if vif;
+    int unsigned           waited;
+    int unsigned           responses;
+    bit                    aw_done;
+    bit                    w_done;
+    bit                    irq_before;
+
+    vif = env.csr.vif;
+    env.hold_service = 1'b1;
+    env.wait_cycles(8);
+    irq_before = env.ctl.irq;
+    irq_cycle  = -1;
+    responses  = 0;
+    vif.wstrb  <= 4'hF;
+    vif.bready <= 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      if (n == 1)
+        for (int i = 0; i < gap; i++) begin
+          @(posedge vif.clk);
+          bus_watch(vif, responses, irq_before, irq_cycle);
+        end
+      vif.awaddr  <= 12'(n == 0 ? first_address : second_address);
+      vif.wdata   <= n == 0 ? first_value : second_value;
+      vif.awvalid <= 1'b1;
+      vif.wvalid  <= 1'b1;
+      aw_done = 1'b0;
+      w_done  = 1'b0;
+      waited  = 0;
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk);
+        bus_watch(vif, responses, irq_before, irq_cycle);
+        if (vif.awvalid && vif.awready) begin
+          aw_done = 1'b1;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_done = 1'b1;
+          vif.wvalid <= 1'b0;
+        end
+        if (++waited > 200) $fatal(1, "write %0d of a pair not taken", n);
+      end
+      if (n == 0) first_cycle = env.ctl.cycle;
+      else second_cycle = env.ctl.cycle;
+    end
+    waited = 0;
+    while (responses < 2 || (irq_cycle < 0 && waited < 100)) begin
+      @(posedge vif.clk);
+      bus_watch(vif, responses, irq_before, irq_cycle);
+      if (responses >= 2) vif.bready <= 1'b0;
+      if (++waited > 300) $fatal(1, "write pair not answered");
+    end
+    vif.bready <= 1'b0;
+    if (first_address == reg_ctrl && (first_value & ctrl_arm) != 0 ||
+        second_address == reg_ctrl && (second_value & ctrl_arm) != 0)
+      env.armed = 1'b1;
+    else env.armed = 1'b0;
+    env.wait_cycles(2);
+    env.hold_service = 1'b0;
+  endtask
+
+  local function void bus_watch(virtual sre_tb_axil_if vif, ref int unsigned responses,
+                                input bit irq_before, ref longint irq_cycle);
+    if (vif.bvalid && vif.bready) begin
+      if (vif.bresp != 2'b00) env.fail($sformatf("write of a pair answered %0d", vif.bresp));
+      responses++;
+    end
+    if (!irq_before && env.ctl.irq && irq_cycle < 0) irq_cycle = env.ctl.cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // export_disabled
+  // ---------------------------------------------------------------------------
+  // Timer swaps every 20,000 cycles with export disabled and queries running.
+  // Every closed epoch is dropped, so its boundary comes from the registers
+  // latched at the commit, read at the epoch-closed interrupt. The dropped
+  // counter is read after each, and no beat may reach memory. Export is then
+  // enabled again and the next epochs are exported and checked bit for bit.
+  task export_disabled();
+    longint      bursts_before;
+    int unsigned exports_before;
+    longint      drops;
+
+    random_rates();
+    env.sink.stall_permille = 1;
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(2000, 60, 35);
+    env.start_lazy();
+    env.check_dropped_counter = 1'b1;
+    start_feeding(3000, 200);
+
+    env.write_enables(1'b0, 1'b1);
+    env.write_mode(2, 0, 2);
+    csr_shadow_write(reg_cfg_epoch_len, 20000);
+    env.arm_write();
+    env.wait_cycles(1000);
+    bursts_before = env.mem.bursts;
+    env.request_swap();
+    env.wait_epoch(env.sb.epoch + 1, 20000);
+
+    // five timer epochs dropped, with a mode change on the way
+    while (env.dropped_expected < 5) begin
+      env.wait_cycles(500);
+      if (env.dropped_expected == 3 && env.sb.shadow.count_mode == 0) begin
+        env.write_mode(0, 1, 3);
+        env.arm_write();
+      end
+    end
+    drops = env.dropped_expected;
+    if (env.mem.bursts != bursts_before)
+      env.fail($sformatf("%0d bursts written with export disabled", env.mem.bursts - bursts_before
+               ));
+
+    // export on in the middle of an epoch
+    env.wait_cycles(5000);
+    exports_before = env.exports_checked;
+    env.write_enables(1'b1, 1'b1);
+    env.wait_epoch(env.sb.epoch + 1, 30000);
+    env.wait_exports();
+    if (env.exports_checked != exports_before + 1)
+      env.fail("the first epoch closed after export was enabled again was not exported");
+    if (env.dropped_expected != drops) env.fail("an epoch dropped after export was enabled");
+
+    // timer off, then the last epoch closes by command
+    csr_shadow_write(reg_cfg_epoch_len, 0);
+    env.arm_write();
+    while (env.sb.active.epoch_length != 0) env.wait_cycles(100);
+    stop_feeding();
+    $display("[%0d] export_disabled: %0d epochs dropped, %0d exported and checked", env.ctl.cycle,
+             env.dropped_expected, env.exports_checked);
+    env.finish_lazy(4, 1000, "export_disabled");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
   virtual function bit has(string name);
-    return 1'b0;
+    return name inside {"qry_saturated", "rec_idle_rate", "rsp_stall", "query_evict",
+                        "swap_in_flight", "cfg_rewrite", "cfg_commit_race", "export_disabled"};
   endfunction
 
   virtual task run(string name);
-    $fatal(1, "unknown test %s", name);
+    case (name)
+      "qry_saturated":   qry_saturated();
+      "rec_idle_rate":   rec_idle_rate();
+      "rsp_stall":       rsp_stall();
+      "query_evict":     query_evict();
+      "swap_in_flight":  swap_in_flight();
+      "cfg_rewrite":     cfg_rewrite();
+      "cfg_commit_race": cfg_commit_race();
+      "export_disabled": export_disabled();
+      default:           $fatal(1, "unknown test %s", name);
+    endcase
   endtask
 endclass
