@@ -284,7 +284,8 @@ module sre_csr_checker (
       consumer_index
   ) |-> $past(
       aw_fire && !write_error &&
-      (s_axil_awaddr == `SRE_REG_CONSUMER || s_axil_awaddr == `SRE_REG_RING_COUNT)
+      (s_axil_awaddr == `SRE_REG_CONSUMER || s_axil_awaddr == `SRE_REG_RING_COUNT ||
+       s_axil_awaddr == `SRE_REG_SLOT_STRIDE)
   ))
   else $error("sre_csr: consumer index changed without an accepted write");
 

@@ -33,6 +33,7 @@ class sre_tb_axi_mem;
   // delays
   int unsigned               aw_ready_percent                         = 60;
   int unsigned               w_ready_percent                          = 75;
+  int unsigned               b_delay_min                              = 0;
   int unsigned               b_delay_max                              = 40;
   int unsigned               w_ahead_max                              = 128;
 
@@ -154,7 +155,7 @@ class sre_tb_axi_mem;
       if (beat_in_burst == int'(burst.length)) begin
         response_t response;
         response.resp = burst_resp;
-        response.due  = ctl.cycle + longint'(rng.below(b_delay_max + 1));
+        response.due  = ctl.cycle + longint'(rng.range(b_delay_min, b_delay_max));
         if (burst_resp != 2'b00) error_responses++;
         b_queue.push_back(response);
         void'(aw_queue.pop_front());
@@ -257,6 +258,16 @@ class sre_tb_axi_mem;
     count = 0;
     foreach (writes[index]) if (index >= (first >> 6) && index < ((first + size) >> 6)) count++;
     return count;
+  endfunction
+
+  // contents, injections and error count forgotten, as at a reset of the
+  // memory side
+  function void drop_contents();
+    data.delete();
+    writes.delete();
+    inject_by_number.delete();
+    inject_by_address.delete();
+    error_responses = 0;
   endfunction
 
   function bit quiet();
