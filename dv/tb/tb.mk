@@ -59,7 +59,7 @@ $(TB_BINARY): $(TB_DEPS)
 	@mkdir -p $(TB_OBJ)
 	$(VERILATOR) $(TB_FLAGS) $(TB_WAIVERS) $(TB_DUT_SOURCES) $(TB_SV) $(TB_C) -o Vtb_top
 
-.PHONY: tb-build $(addprefix test-top-,$(TB_TESTS)) test-top test-top-ci
+.PHONY: tb-build $(addprefix test-top-,$(TB_TESTS)) test-top test-top-ci accuracy
 
 tb-build: $(TB_BINARY)
 
@@ -74,5 +74,14 @@ $(addprefix test-top-,$(TB_TESTS)): test-top-%: $(TB_BINARY)
 	  test $$status -eq 0 && grep -q "^PASS $*$$" $(TB_BUILD)/$*.log
 
 test-top: $(addprefix test-top-,$(TB_TESTS))
+	@echo "test-top: passed $(TB_TESTS)"
 
-test-top-ci: $(addprefix test-top-,$(filter-out $(TB_KNOWN_FAIL),$(TB_TESTS)))
+# The accuracy runs take several minutes each, so CI leaves them to
+# make accuracy.
+TB_CI_TESTS    := $(filter-out $(TB_KNOWN_FAIL) $(TB_ACCURACY_TESTS),$(TB_TESTS))
+
+test-top-ci: $(addprefix test-top-,$(TB_CI_TESTS))
+	@echo "test-top-ci: passed $(TB_CI_TESTS)"
+
+accuracy: $(addprefix test-top-,$(TB_ACCURACY_TESTS))
+	@echo "accuracy: passed $(TB_ACCURACY_TESTS)"
