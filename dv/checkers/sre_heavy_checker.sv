@@ -65,6 +65,7 @@ module sre_heavy_checker #(
     input logic [  LIDX_W-1:0] hd_light_index,
     input logic [  TABLES-1:0] hd_match,
     input logic [  TABLES-1:0] hd_touch,
+    input logic [  TABLES-1:0] hd_current_flag,
     input logic [  TABLES-1:0] hd_table_next,
     input logic                hd_fresh_next,
     input logic                hd_evict_next,
@@ -226,9 +227,27 @@ module sre_heavy_checker #(
   a_install_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       hd_valid && |hd_table_next && hd_fresh_next |->
-          hd_word_next[KEY_LSB+:KEY_W] == hd_key && hd_word_next[LIDX_LSB+:LIDX_W] == hd_light_index &&
-          hd_word_next[FLAG_BIT] == hd_evict_next)
+          hd_word_next[KEY_LSB+:KEY_W] == hd_key && hd_word_next[LIDX_LSB+:LIDX_W] == hd_light_index)
   else $error("sre_heavy: installed bucket does not carry the op's key and light indices");
+
+  // The flag of an install is recomputed here from the bucket flags as the
+  // decision sees them, so the precomputed flag selection is checked directly.
+  logic [TABLES-1:0] below_target;
+
+  assign below_target = hd_table_next - 1'b1;
+
+  a_install_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_valid && |hd_table_next && hd_fresh_next |->
+          hd_word_next[FLAG_BIT] == (hd_evict_next || |(hd_current_flag & below_target)))
+  else
+    $error(
+        "sre_heavy: install flag %0b, eviction %0b, lower flags %b below %b",
+        hd_word_next[FLAG_BIT],
+        hd_evict_next,
+        hd_current_flag,
+        hd_table_next
+    );
 
   a_written_word :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,6 +277,12 @@ module sre_heavy_checker #(
   cover property (@(posedge clk) hd_valid && |hd_touch && hw_charge);
   c_bypass_overflow :
   cover property (@(posedge clk) hd_valid && |hd_touch && !hw_grow && !hw_fresh && !hw_charge);
+  c_install_flagged :
+  cover property (@(posedge clk) hd_valid && |hd_table_next && hd_fresh_next && !hd_evict_next &&
+                                 hd_word_next[FLAG_BIT]);
+  c_install_flag_bypass :
+  cover property (@(posedge clk) hd_valid && |hd_table_next && hd_fresh_next && !hd_evict_next &&
+                                 |(hd_touch & below_target) && hw_word[FLAG_BIT]);
   c_eviction :
   cover property (@(posedge clk) stat_eviction);
   c_vplus_sat :
@@ -270,6 +295,7 @@ module sre_heavy_checker #(
   /* verilator lint_off PROCASSINIT */
   longint forward_count[3] = '{default: 0};
   longint bypass_count [4] = '{default: 0};
+  longint flagged_count[2] = '{default: 0};
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
@@ -284,6 +310,11 @@ module sre_heavy_checker #(
       if (hw_charge) bypass_count[2] <= bypass_count[2] + 1;
       if (!hw_grow && !hw_fresh && !hw_charge) bypass_count[3] <= bypass_count[3] + 1;
     end
+    if (rst_n && hd_valid && |hd_table_next && hd_fresh_next && !hd_evict_next &&
+        hd_word_next[FLAG_BIT]) begin
+      flagged_count[0] <= flagged_count[0] + 1;
+      if (|(hd_touch & below_target) && hw_word[FLAG_BIT]) flagged_count[1] <= flagged_count[1] + 1;
+    end
   end
 
   final begin
@@ -291,6 +322,8 @@ module sre_heavy_checker #(
         "sre_heavy: window hits %0d/%0d/%0d at ages 0/1/2, bypass grow %0d fresh %0d charge %0d overflow %0d",
         forward_count[0], forward_count[1], forward_count[2], bypass_count[0], bypass_count[1],
         bypass_count[2], bypass_count[3]);
+    $display("sre_heavy: flagged installs %0d, %0d of them behind a flag written by the op ahead",
+             flagged_count[0], flagged_count[1]);
   end
 
 endmodule
@@ -348,6 +381,7 @@ bind sre_heavy sre_heavy_checker #(
     .hd_light_index     (hd_light_index_reg),
     .hd_match           (u_decide.match),
     .hd_touch           (u_decide.touch),
+    .hd_current_flag    (u_decide.current_flag),
     .hd_table_next      (hd_table_next),
     .hd_fresh_next      (hd_fresh_next),
     .hd_evict_next      (hd_evict_next),

@@ -129,6 +129,8 @@ module sre_heavy (
   reg [       TABLES-1:0] hd_min_plain_reg;
   reg [TABLES*TABLES-1:0] hd_min_grow_reg;
   reg [TABLES*TABLES-1:0] hd_min_fresh_reg;
+  reg [       TABLES-1:0] hd_lower_flag_plain_reg;
+  reg [TABLES*TABLES-1:0] hd_lower_flag_except_reg;
   reg [       TABLES-1:0] hd_shared_reg;
   reg                     hd_same_key_reg;
 
@@ -304,6 +306,8 @@ module sre_heavy (
   wire [       TABLES-1:0] hf_min_plain;
   wire [TABLES*TABLES-1:0] hf_min_grow;
   wire [TABLES*TABLES-1:0] hf_min_fresh;
+  wire [       TABLES-1:0] hf_lower_flag_plain;
+  wire [TABLES*TABLES-1:0] hf_lower_flag_except;
   wire [       TABLES-1:0] hf_shared;
   wire                     hf_same_key;
 
@@ -348,6 +352,8 @@ module sre_heavy (
       .min_plain         (hf_min_plain),
       .min_grow          (hf_min_grow),
       .min_fresh         (hf_min_fresh),
+      .lower_flag_plain  (hf_lower_flag_plain),
+      .lower_flag_except (hf_lower_flag_except),
       .shared            (hf_shared),
       .same_key          (hf_same_key)
   );
@@ -395,6 +401,8 @@ module sre_heavy (
     hd_min_plain_reg          <= hf_min_plain;
     hd_min_grow_reg           <= hf_min_grow;
     hd_min_fresh_reg          <= hf_min_fresh;
+    hd_lower_flag_plain_reg   <= hf_lower_flag_plain;
+    hd_lower_flag_except_reg  <= hf_lower_flag_except;
     hd_shared_reg             <= hf_shared;
     hd_same_key_reg           <= hf_same_key;
   end
@@ -442,6 +450,8 @@ module sre_heavy (
       .hd_min_plain         (hd_min_plain_reg),
       .hd_min_grow          (hd_min_grow_reg),
       .hd_min_fresh         (hd_min_fresh_reg),
+      .hd_lower_flag_plain  (hd_lower_flag_plain_reg),
+      .hd_lower_flag_except (hd_lower_flag_except_reg),
       .hd_shared            (hd_shared_reg),
       .hd_same_key          (hd_same_key_reg),
       .hw_table             (hw_table_reg),

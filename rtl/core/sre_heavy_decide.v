@@ -33,6 +33,8 @@ module sre_heavy_decide (
     input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_min_plain,
     input wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] hd_min_grow,
     input wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] hd_min_fresh,
+    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_lower_flag_plain,
+    input wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] hd_lower_flag_except,
     input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_shared,
     input wire                                                          hd_same_key,
 
@@ -149,6 +151,31 @@ module sre_heavy_decide (
   assign smallest = (|(touch_grow | touch_fresh)) ? smallest_changed : hd_min_plain;
 
   // ---------------------------------------------------------------------------
+  // Flag of an install
+  // ---------------------------------------------------------------------------
+  // The op ahead may have set the flag of the bucket it wrote, by an eviction,
+  // an overflow or a flagged install. That bucket then counts with the flag of
+  // the HW word, and the others with their HF flags.
+  wire [TABLES-1:0] lower_flag;
+  reg [TABLES-1:0] lower_flag_touched;
+
+  integer touched;
+  integer above;
+
+  always @(*) begin
+    lower_flag_touched = {TABLES{1'b0}};
+    for (touched = 0; touched < TABLES; touched = touched + 1) begin
+      for (above = 0; above < TABLES; above = above + 1) begin
+        lower_flag_touched[above] = lower_flag_touched[above] | (touch[touched] &&
+            (hd_lower_flag_except[touched*TABLES+above] ||
+             (hw_word[`SRE_BKT_FLAG_BIT] && (touched < above))));
+      end
+    end
+  end
+
+  assign lower_flag = (|touch) ? lower_flag_touched : hd_lower_flag_plain;
+
+  // ---------------------------------------------------------------------------
   // Rule priority
   // ---------------------------------------------------------------------------
   wire    [TABLES-1:0] empty;
@@ -231,17 +258,19 @@ module sre_heavy_decide (
   wire fresh;
   wire grow;
   wire charge;
+  wire install_flag;
 
   assign fresh = !any_match && (any_empty || evicts);
   assign grow = any_match && !overflows;
   assign charge = rule_charge && !evicts;
+  assign install_flag = |(lowest_empty & lower_flag);
 
   assign word_next[`SRE_BKT_KEY_LSB+:KEY_W] = fresh ? hd_key : target_key;
   assign word_next[`SRE_BKT_VPLUS_LSB+:VOTE_W] = fresh ? {{(VOTE_W - INC_W) {1'b0}}, hd_increment} :
       grow ? target_grown : target_vote_plus;
   assign word_next[`SRE_BKT_VMINUS_LSB+:VOTE_W] = fresh ? {VOTE_W{1'b0}} :
       charge ? target_charged : target_vote_minus;
-  assign word_next[`SRE_BKT_FLAG_BIT] = fresh ? evicts : (overflows || target_flag);
+  assign word_next[`SRE_BKT_FLAG_BIT] = fresh ? (evicts || install_flag) : (overflows || target_flag);
   assign word_next[`SRE_BKT_VALID_BIT] = 1'b1;
   assign word_next[`SRE_BKT_LIDX0_LSB+:LIDX_W] = fresh ? hd_light_index : target_light_index;
   assign word_next[BUCKET_W-1-:RESERVED_W] = {RESERVED_W{1'b0}};

@@ -47,6 +47,8 @@ module sre_heavy_fetch (
     output wire [                                 `SRE_HEAVY_TABLES-1:0] min_plain,
     output wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] min_grow,
     output wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] min_fresh,
+    output wire [                                 `SRE_HEAVY_TABLES-1:0] lower_flag_plain,
+    output wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] lower_flag_except,
     output wire [                                 `SRE_HEAVY_TABLES-1:0] shared,
     output wire                                                          same_key
 );
@@ -125,6 +127,43 @@ module sre_heavy_fetch (
       .min_grow      (min_grow),
       .min_fresh     (min_fresh)
   );
+
+  // ---------------------------------------------------------------------------
+  // Flags below each install target
+  // ---------------------------------------------------------------------------
+  // An install into sub-table e is flagged when a bucket below e is flagged.
+  // The except form leaves out bucket s, so the decision can put in the flag
+  // that the op ahead wrote there, at [4s + e].
+  reg     [       TABLES-1:0] lower_plain;
+  reg     [TABLES*TABLES-1:0] lower_except;
+
+  integer                     target;
+  integer                     below;
+  integer                     left_out;
+
+  always @(*) begin
+    for (target = 0; target < TABLES; target = target + 1) begin
+      lower_plain[target] = 1'b0;
+      for (below = 0; below < target; below = below + 1) begin
+        lower_plain[target] = lower_plain[target] | bucket_flag[below];
+      end
+    end
+
+    for (left_out = 0; left_out < TABLES; left_out = left_out + 1) begin
+      for (target = 0; target < TABLES; target = target + 1) begin
+        lower_except[left_out*TABLES+target] = 1'b0;
+        for (below = 0; below < target; below = below + 1) begin
+          if (below != left_out) begin
+            lower_except[left_out*TABLES+target] = lower_except[left_out*TABLES+target] |
+                bucket_flag[below];
+          end
+        end
+      end
+    end
+  end
+
+  assign lower_flag_plain  = lower_plain;
+  assign lower_flag_except = lower_except;
 
   // ---------------------------------------------------------------------------
   // Neighbour compares

@@ -168,6 +168,7 @@ module tb_sre_heavy;
 
     longint unsigned grows;
     longint unsigned installs;
+    longint unsigned flagged_installs;
     longint unsigned charges;
     longint unsigned evictions;
     longint unsigned saturations;
@@ -266,18 +267,22 @@ module tb_sre_heavy;
         return e;
       end
 
-      // rule 2, first empty bucket
+      // rule 2, first empty bucket, flagged behind a flagged lower bucket
       vacant = -1;
       for (int t = TABLES - 1; t >= 0; t--) begin
         if (!store[op.bank][t][op.heavy_index[t]].valid) vacant = t;
       end
       if (vacant >= 0) begin
+        bit lower_flag;
+        lower_flag = 1'b0;
+        for (int t = 0; t < vacant; t++) lower_flag |= store[op.bank][t][op.heavy_index[t]].flag;
         installs++;
+        if (lower_flag) flagged_installs++;
         store[op.bank][vacant][op.heavy_index[vacant]] = '{
             key: op.key,
             vote_plus: increment,
             vote_minus: 0,
-            flag: 1'b0,
+            flag: lower_flag,
             valid: 1'b1,
             light_index: op.light_index
         };
@@ -567,17 +572,22 @@ module tb_sre_heavy;
     int lambda_log2;
   } bank_config_t;
 
-  key_info_t           pool         [     $];
-  bit           [10:0] index_set    [TABLES] [2];
-  int                  index_choices[TABLES];
+  key_info_t           pool             [     $];
+  bit           [10:0] index_set        [TABLES] [2];
+  int                  index_choices    [TABLES];
   int unsigned         pool_serial;
-  bank_config_t        bank_config  [     2];
+  int                  pool_own_percent;
+  bank_config_t        bank_config      [     2];
 
   // Indices come from one or two candidates per sub-table, so every key of
-  // the pool meets the others in the same buckets.
-  task automatic new_pool(input int keys, input bit one_bucket, input bit keep_indices);
+  // the pool meets the others in the same buckets. Above sub-table 0 a key may
+  // take a bucket of its own instead, which it finds empty when it returns
+  // after an eviction below.
+  task automatic new_pool(input int keys, input bit one_bucket, input bit keep_indices,
+                          input int own_percent);
     pool.delete();
     pool_serial++;
+    pool_own_percent = own_percent;
     if (!keep_indices) begin
       bit [10:0] shared_index;
       shared_index = 11'(rnd64());
@@ -587,14 +597,19 @@ module tb_sre_heavy;
         index_set[t][1]  = 11'(rnd64());
       end
     end
-    for (int k = 0; k < keys; k++) begin
-      key_info_t info;
-      info.key = {pool_serial, k, rnd64()};
-      for (int t = 0; t < TABLES; t++) info.heavy_index[t] = index_set[t][rnd(index_choices[t])];
-      info.light_index = 32'(rnd64());
-      pool.push_back(info);
-    end
+    for (int k = 0; k < keys; k++) add_pool_key();
   endtask
+
+  function automatic void add_pool_key();
+    key_info_t info;
+    info.key = {pool_serial, 32'(pool.size()), rnd64()};
+    for (int t = 0; t < TABLES; t++) begin
+      info.heavy_index[t] = (t > 0 && chance(pool_own_percent)) ? 11'(rnd64()) :
+          index_set[t][rnd(index_choices[t])];
+    end
+    info.light_index = 32'(rnd64());
+    pool.push_back(info);
+  endfunction
 
   function automatic int byte_length();
     int pick;
@@ -618,6 +633,10 @@ module tb_sre_heavy;
       info.key = {32'hFFFF_FFFF, 32'(rnd64()), rnd64()};
       for (int t = 0; t < TABLES; t++) info.heavy_index[t] = index_set[t][rnd(index_choices[t])];
       info.light_index = 32'(rnd64());
+    end else if (!op.query && pool_own_percent > 0 && chance(2)) begin
+      // a key that arrives late, after evictions below its own buckets
+      add_pool_key();
+      info = pool[$];
     end else begin
       info = pool[rnd(pool.size())];
     end
@@ -636,6 +655,63 @@ module tb_sre_heavy;
     end
     return op;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed keys
+  // ---------------------------------------------------------------------------
+  // Buckets of the directed cases are handed out in order, so each case starts
+  // on buckets that no earlier op has touched.
+  int next_index[TABLES];
+
+  function automatic bit [10:0] take_index(input int t);
+    next_index[t]++;
+    return 11'(next_index[t]);
+  endfunction
+
+  function automatic key_info_t directed_key(input int serial, input bit [10:0] index0,
+                                             input bit [10:0] index1, input bit [10:0] index2,
+                                             input bit [10:0] index3);
+    key_info_t info;
+    info.key = {32'hD12E_C7ED, 32'(serial), rnd64()};
+    info.heavy_index = {index3, index2, index1, index0};
+    info.light_index = 32'(rnd64());
+    return info;
+  endfunction
+
+  // Ops of bank 0 on one key. The unit adds the increment it is given, so
+  // packet mode may carry any increment.
+  function automatic op_t record_op(input key_info_t info, input int increment);
+    op_t op;
+    op.query = 1'b0;
+    op.bank = 1'b0;
+    op.key = info.key;
+    op.count_mode = bank_config[0].count_mode[0];
+    op.lambda_log2 = bank_config[0].lambda_log2;
+    op.increment = increment;
+    op.light_units = op.count_mode ? (increment + 63) / 64 : 1;
+    op.tag = 16'(rnd64());
+    op.heavy_index = info.heavy_index;
+    op.light_index = info.light_index;
+    return op;
+  endfunction
+
+  function automatic op_t query_op(input key_info_t info);
+    op_t op;
+    op = record_op(info, rnd(65536));
+    op.query = 1'b1;
+    op.light_units = rnd(2048);
+    return op;
+  endfunction
+
+  // The model bucket of a key in sub-table t must hold the key with its flag set
+  task automatic expect_flagged(input string name, input key_info_t info, input int t);
+    bucket_t b;
+    b = model.store[0][t][info.heavy_index[t]];
+    if (!b.valid || b.key != info.key || !b.flag) begin
+      fail($sformatf(
+           "%s is not flagged in sub-table %0d (valid %0b flag %0b)", name, t, b.valid, b.flag));
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Phases
@@ -721,16 +797,79 @@ module tb_sre_heavy;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  // F installs in sub-table 0 and G evicts it there at lambda = 2. F returns
+  // into its empty bucket of sub-table 1 and must be flagged, and J installs
+  // behind F's flagged bucket. The eviction is 1 to 6 cycles ahead of F's
+  // return and F is as far ahead of J, so the flags come through the bypass,
+  // each window entry and the RAM.
+  task automatic test_reinstall();
+    bank_config[0] = '{count_mode: 0, lambda_log2: 1};
+    for (int gap = 1; gap <= 6; gap++) begin
+      key_info_t f;
+      key_info_t g;
+      key_info_t h1;
+      key_info_t h2;
+      key_info_t h3;
+      key_info_t p;
+      key_info_t j;
+      bit [10:0] shared0;
+      bit [10:0] g1;
+      bit [10:0] g2;
+      bit [10:0] g3;
+      bit [10:0] f1;
+      bit [10:0] p0;
+      shared0 = take_index(0);
+      p0 = take_index(0);
+      g1 = take_index(1);
+      f1 = take_index(1);
+      g2 = take_index(2);
+      g3 = take_index(3);
+      f = directed_key(7 * gap, shared0, f1, take_index(2), take_index(3));
+      h1 = directed_key(7 * gap + 1, shared0, g1, take_index(2), take_index(3));
+      h2 = directed_key(7 * gap + 2, shared0, g1, g2, take_index(3));
+      h3 = directed_key(7 * gap + 3, shared0, g1, g2, g3);
+      g = directed_key(7 * gap + 4, shared0, g1, g2, g3);
+      p = directed_key(7 * gap + 5, p0, take_index(1), take_index(2), take_index(3));
+      j = directed_key(7 * gap + 6, p0, f1, take_index(2), take_index(3));
+
+      // G's four buckets fill with vote+ 1, F's the lowest
+      cycle(1'b1, record_op(f, 1), MAINT_IDLE);
+      cycle(1'b1, record_op(h1, 1), MAINT_IDLE);
+      cycle(1'b1, record_op(h2, 1), MAINT_IDLE);
+      cycle(1'b1, record_op(h3, 1), MAINT_IDLE);
+      cycle(1'b1, record_op(p, 1), MAINT_IDLE);
+
+      // charge, then evict F
+      cycle(1'b1, record_op(g, 1), MAINT_IDLE);
+      cycle(1'b1, record_op(g, 1), MAINT_IDLE);
+      idle(longint'(gap) - 1);
+      cycle(1'b1, record_op(f, 1), MAINT_IDLE);
+      idle(longint'(gap) - 1);
+      cycle(1'b1, record_op(j, 1), MAINT_IDLE);
+      expect_flagged("G after its eviction install", g, 0);
+      expect_flagged($sformatf("F back %0d cycles after its eviction", gap), f, 1);
+      expect_flagged($sformatf("J %0d cycles behind F", gap), j, 2);
+
+      cycle(1'b1, query_op(f), MAINT_IDLE);
+      cycle(1'b1, query_op(j), MAINT_IDLE);
+      cycle(1'b1, query_op(g), MAINT_IDLE);
+      idle(DRAIN);
+    end
+    $display("reinstall: %0d ops", issued_ops);
+  endtask
+
   task automatic test_random(input longint target_ops);
     int phase;
     phase = 0;
 
+    test_reinstall();
+
     // every record aimed at one bucket per sub-table, lambda = 2
     for (int mode = 0; mode < 2; mode++) begin
       bank_config[0] = '{count_mode: mode, lambda_log2: 1};
-      new_pool(4 + 4 * mode + rnd(5), 1'b1, 1'b0);
+      new_pool(4 + 4 * mode + rnd(5), 1'b1, 1'b0, 0);
       run_phase(PHASE_ONE_BANK, 1'b0, 6000, 5, 0);
-      new_pool(8, 1'b1, 1'b1);
+      new_pool(8, 1'b1, 1'b1, 0);
       run_phase(PHASE_ONE_BANK, 1'b0, 4000, 15, 20);
     end
 
@@ -744,7 +883,7 @@ module tb_sre_heavy;
       kind = pick < 35 ? PHASE_SWEEP : pick < 65 ? PHASE_MIXED_BANKS : PHASE_ONE_BANK;
       keys = 4 + rnd(13);
       bank = 1'(rnd(2));
-      new_pool(keys, chance(30), chance(30));
+      new_pool(keys, chance(30), chance(30), chance(30) ? 10 + rnd(40) : 0);
       if (chance(15)) bank_config[bank].lambda_log2 = 1 + rnd(5);
       run_phase(kind, bank, 1000 + rnd(4000), rnd(30), chance(40) ? 0 : rnd(60));
       if (phase % 23 == 11) reset_in_traffic();
@@ -757,8 +896,8 @@ module tb_sre_heavy;
   task automatic test_saturate();
     op_t op;
     bank_config[0] = '{count_mode: 1, lambda_log2: 5};
-    new_pool(8, 1'b1, 1'b0);
-    while (pool[0].key == 0) new_pool(8, 1'b1, 1'b0);
+    new_pool(8, 1'b1, 1'b0, 0);
+    while (pool[0].key == 0) new_pool(8, 1'b1, 1'b0, 0);
 
     for (int i = 0; i < 4 * 33000; i++) begin
       op = make_op(1'b0, 0);
@@ -791,6 +930,64 @@ module tb_sre_heavy;
     end
   endtask
 
+  // Packet mode with the largest increment the unit takes. Key 0 grows to
+  // vote+ overflow among other keys of its buckets, absent keys evict the
+  // small ones, and queries read them all. New keys sharing key 0's bucket of
+  // sub-table 0 install 1, 2 and 3 cycles behind an overflow of key 0, the
+  // first right behind the first overflow, and must be flagged.
+  task automatic test_packet_saturate();
+    op_t op;
+    int  behind;
+    int  pick;
+    int  k;
+    bank_config[0] = '{count_mode: 0, lambda_log2: 1};
+    new_pool(8, 1'b1, 1'b0, 0);
+    while (pool[0].key == 0) new_pool(8, 1'b1, 1'b0, 0);
+
+    // key 0 leads from the start, so it keeps sub-table 0
+    for (int i = 0; i < 64; i++) begin
+      op = record_op(pool[i<4?i : 0], 65535);
+      cycle(1'b1, op, MAINT_IDLE);
+    end
+
+    behind = 0;
+    for (int i = 0; i < 1300000 && (model.saturations < 1000 || behind < 3); i++) begin
+      bucket_t lead;
+      lead = model.store[0][0][pool[0].heavy_index[0]];
+      if (lead.key != pool[0].key) fail("key 0 left sub-table 0");
+      pick = rnd(100);
+      if (pick < 93) begin
+        k = 0;
+      end else begin
+        k = 1 + rnd(7);
+      end
+      op = pick >= 97 ? query_op(pool[k]) : record_op(pool[k], k == 0 ? 65535 : 1 + rnd(65535));
+
+      if (k == 0 && !op.query && behind < 3 && (lead.flag || lead.vote_plus + 65535 > VOTE_MAX)) begin
+        key_info_t newcomer;
+        newcomer = directed_key(
+            100 + behind,
+            pool[0].heavy_index[0],
+            pool[0].heavy_index[1] + 11'(1 + behind),
+            pool[0].heavy_index[2] + 11'(1 + behind),
+            pool[0].heavy_index[3] + 11'(1 + behind)
+        );
+        cycle(1'b1, op, MAINT_IDLE);
+        idle(longint'(behind));
+        cycle(1'b1, record_op(newcomer, 1 + rnd(65535)), MAINT_IDLE);
+        expect_flagged("key 0 after overflow", pool[0], 0);
+        expect_flagged($sformatf("newcomer %0d cycles behind an overflow", behind + 1), newcomer,
+                       1);
+        cycle(1'b1, query_op(newcomer), MAINT_IDLE);
+        behind++;
+      end else begin
+        cycle(!chance(2), op, MAINT_IDLE);
+      end
+    end
+    $display("packet saturation: %0d ops, %0d newcomers behind an overflow", issued_ops, behind);
+    if (behind < 3) fail("packet saturation test placed too few installs behind an overflow");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -812,6 +1009,7 @@ module tb_sre_heavy;
     last_issue[0] = 0;
     last_issue[1] = 0;
     pool_serial = 0;
+    foreach (next_index[t]) next_index[t] = 0;
     bank_config[0] = '{count_mode: 0, lambda_log2: 3};
     bank_config[1] = '{count_mode: 1, lambda_log2: 2};
 
@@ -829,6 +1027,8 @@ module tb_sre_heavy;
 
     if (test_name == "saturate") begin
       test_saturate();
+    end else if (test_name == "packet_saturate") begin
+      test_packet_saturate();
     end else begin
       test_random(target_ops);
     end
@@ -841,12 +1041,15 @@ module tb_sre_heavy;
     $display("ops %0d checked %0d, bucket reads %0d", issued_ops, checked_ops, checked_reads);
     $display("model: matches %0d installs %0d charges %0d evictions %0d vote+ saturations %0d",
              model.grows, model.installs, model.charges, model.evictions, model.saturations);
-    $display("model: vote- saturations %0d queries %0d found %0d", model.minus_saturations,
-             model.queries, model.found);
+    $display("model: vote- saturations %0d queries %0d found %0d flagged installs %0d",
+             model.minus_saturations, model.queries, model.found, model.flagged_installs);
     if (expected_q.size() != 0 || read_q.size() != 0) fail("results left outstanding");
     if (checked_reads < 2 * DEPTH) fail("bucket read-back incomplete");
     if (test_name == "saturate" && (model.saturations == 0 || model.minus_saturations == 0)) begin
       fail("saturation test reached no saturation");
+    end
+    if (test_name == "packet_saturate" && model.saturations == 0) begin
+      fail("packet saturation test reached no saturation");
     end
     if (errors == 0) begin
       $display("PASS");
