@@ -51,7 +51,7 @@ design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_S
 # NAME_VFLAGS adds Verilator options and NAME_ARGS adds run-time arguments. The
 # run passes only when the simulation exits with status zero and prints a line
 # that reads PASS.
-TESTS ?= common ingress epoch export heavy heavy_saturate
+TESTS ?= common ingress epoch export heavy heavy_saturate heavy_packet_saturate
 
 common_TOP     := tb_sre_common
 common_SOURCES := $(COMMON_SOURCES) \
@@ -106,7 +106,7 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is required but wa
 include dv/model/model.mk
 include dv/tb/tb.mk
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test mutants-ci clean
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -177,6 +177,18 @@ $(BUILD)/test/%/Vtest: $$($$*_SOURCES) $$($$*_DEPS) $(HEADERS) Makefile
 test-%: $(BUILD)/test/%/Vtest
 	timeout $(TEST_TIMEOUT) $< $(SIM_RUN_ARGS) $($*_ARGS) 2>&1 | tee $(BUILD)/test/$*/run.log
 	@grep -qx 'PASS' $(BUILD)/test/$*/run.log || { echo "error: test $* did not pass" >&2; exit 1; }
+
+# -----------------------------------------------------------------------------
+# mutants
+# -----------------------------------------------------------------------------
+# The table is drawn once by scripts/draw_mutants.py and committed before any
+# run. MUTANT_UNITS lists the units whose mutants run in CI.
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_UNITS ?= ingress hash heavy light query epoch export csr
+
+mutants-ci:
+	@test -f $(MUTANT_TABLE) || { echo "error: $(MUTANT_TABLE) is missing" >&2; exit 1; }
+	bash scripts/run_mutants.sh $(MUTANT_TABLE) $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

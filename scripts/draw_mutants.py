@@ -16,17 +16,17 @@ import re
 import subprocess
 import sys
 
-# unit, control and datapath lines drawn, test run against each mutant; a
-# unit's lines come from rtl/core/sre_<unit>.v and its sub-module files
+# unit, control and datapath lines drawn, make target run against each
+# mutant; a unit's lines come from rtl/core/sre_<unit>.v and its sub-module files
 UNITS = [
-    ("ingress", 2, 2, "top-mutant"),
-    ("hash",    0, 1, "top-mutant"),
-    ("heavy",   3, 3, "heavy"),
-    ("light",   2, 2, "top-mutant"),
-    ("query",   1, 1, "top-mutant"),
-    ("epoch",   2, 2, "top-mutant"),
-    ("export",  3, 2, "top-mutant"),
-    ("csr",     2, 2, "top-mutant"),
+    ("ingress", 2, 2, "test-ingress"),
+    ("hash",    0, 1, "test-top-heavy_rules"),
+    ("heavy",   3, 3, "test-heavy"),
+    ("light",   2, 2, "test-top-heavy_rules"),
+    ("query",   1, 1, "test-top-heavy_rules"),
+    ("epoch",   2, 2, "test-epoch"),
+    ("export",  3, 2, "test-export"),
+    ("csr",     2, 2, "test-epoch"),
 ]
 
 # fixed operator list, tried in this order
@@ -61,6 +61,7 @@ SKIP = re.compile(
 
 RESET = re.compile(r"if\s*\(\s*!\s*rst_n\s*\)")
 CONSTANT = re.compile(r"^[{}`\w]*'[bdh][0-9a-fA-F_xz]+[}]*;$")
+REPLICATION = re.compile(r"\{\s*\([^(){}]*\)\s*\{|\{\s*`?\w+\s*\{")
 NONBLOCKING = re.compile(r"^\s*[\w\[\]`:+\-*. ]+<=")
 BLOCKING = re.compile(r"(?<![<>=!])=(?!=)")
 
@@ -90,10 +91,13 @@ def candidates(path):
         head, tail = code[:start], code[start:]
         if RESET.search(code) or CONSTANT.match(tail.replace(" ", "")):
             continue
+        # replication counts only size a constant, so they are not mutated
+        masked = REPLICATION.sub(lambda m: "#" * len(m.group(0)), tail)
         for old, new in OPERATORS:
-            if old in tail:
+            place = masked.find(old)
+            if place >= 0:
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
-                mutated = head + tail.replace(old, new, 1)
+                mutated = head + tail[:place] + new + tail[place + len(old):]
                 rows.append((number, code, mutated, kind))
                 break
     return rows

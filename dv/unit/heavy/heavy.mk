@@ -3,7 +3,9 @@
 # =============================================================================
 # Included by the top Makefile after its source lists. Run one seed with
 # make test-heavy SEED=n. The saturation test grows flows to the vote+ and
-# vote- limits with maximum-length records and runs about 2.3 million ops.
+# vote- limits with maximum-length records and runs about 2.3 million ops. The
+# packet saturation test drives one key to vote+ overflow in packet mode with
+# increments of 65,535 and runs about 1.1 million ops.
 
 HEAVY_SOURCES := $(COMMON_SOURCES) \
                  $(SIM_MODELS) \
@@ -16,6 +18,16 @@ heavy_TOP     := tb_sre_heavy
 heavy_SOURCES := $(HEAVY_SOURCES)
 heavy_ARGS    := +test=random +ops=200000
 
-heavy_saturate_TOP     := tb_sre_heavy
-heavy_saturate_SOURCES := $(HEAVY_SOURCES)
-heavy_saturate_ARGS    := +test=saturate
+# The saturation tests run the binary of the random test with other
+# arguments, so the three share one build.
+HEAVY_BINARY := $(BUILD)/test/heavy/Vtest
+
+heavy_saturate_ARGS        := +test=saturate
+heavy_packet_saturate_ARGS := +test=packet_saturate
+
+.PHONY: test-heavy_saturate test-heavy_packet_saturate
+
+test-heavy_saturate test-heavy_packet_saturate: test-heavy%: $(HEAVY_BINARY)
+	@mkdir -p $(BUILD)/test/heavy$*
+	timeout $(TEST_TIMEOUT) $< $(SIM_RUN_ARGS) $(heavy$*_ARGS) 2>&1 | tee $(BUILD)/test/heavy$*/run.log
+	@grep -qx 'PASS' $(BUILD)/test/heavy$*/run.log || { echo "error: test heavy$* did not pass" >&2; exit 1; }
