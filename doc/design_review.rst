@@ -33,8 +33,8 @@ are listed in the following table.
      - The slot limiter and the credit act at the query handshake. A query
        issues within two cycles of acceptance, and each costs the record port
        one cycle of ready.
-     - Test ``qry_saturated`` (100,000 cycles, order and rate) and
-       ``rsp_stall``. Not yet written.
+     - Tests ``qry_saturated`` (100,000 cycles, order and rate),
+       ``rec_idle_rate`` and ``rsp_stall``.
    * - DR-2
      - Byte mode, λ = 2. A 100-byte flow is evicted by a 1,500-byte record.
        The rows gain 2 units while the heavy part holds 1,500 bytes, so no
@@ -44,7 +44,7 @@ are listed in the following table.
        ``b`` bytes in ``u`` units, is exported, and the invariant is stated in
        bytes with it.
      - The top-level scoreboard checks the sum invariant of both rows on every
-       exported epoch in both count modes (all top-level tests). The formal
+       epoch exported with its light array, in both count modes. The formal
        proof is not yet written.
    * - DR-3
      - Timer swaps on while software rewrites the matrices. A commit after
@@ -53,7 +53,7 @@ are listed in the following table.
      - Any shadow write clears an arm bit that software sets last. Only an
        armed commit loads the shadow set and increments the generation, and
        shadow writes are held off around the commit.
-     - Tests ``cfg_rewrite`` and ``cfg_commit_race``. Not yet written.
+     - Tests ``cfg_rewrite`` and ``cfg_commit_race``.
    * - DR-4
      - Data bursts get OKAY but the completion record gets SLVERR. The
        producer index advances and software pairs a stale record with new
@@ -61,7 +61,7 @@ are listed in the following table.
      - Serious
      - On a completion error the producer index stays, the epoch and slot are
        latched, a separate cause is raised, and the bank is still cleared.
-     - Test ``export_errors``. Not yet written.
+     - Test ``export_errors``.
    * - DR-5
      - Every record hits one bucket set at λ = 2 in byte mode. A bypass, a
        36-bit add, a 41-bit compare and a select in one loop take about
@@ -70,36 +70,36 @@ are listed in the following table.
      - Tests are computed at HF on forwarded data, and the deciding operation
        precomputes its successor's tests for each of its outcomes. The loop is
        selection only.
-     - ``make synth`` with the heavy loop reported, and the one-bucket test at
-       λ = 2 in both count modes. Not yet run.
+     - ``make synth`` with the heavy loop reported, and test ``one_bucket``
+       at λ = 2 in both count modes.
    * - DR-6
      - Byte mode, λ = 32, vote+ = 2^31 + 100. Truncated to 36 bits, λ times
        vote+ is 3,200, so three records evict a flow of 2 GiB.
      - Moderate
      - The eviction compare keeps the full 41 bits.
-     - Reference model self-test case and test ``big_flow``. The top-level
-       test is not yet written.
+     - Test ``big_flow``, the heavy unit test ``heavy_saturate`` and a
+       reference model self-test case.
    * - DR-7
      - A serial sweep needs two reads per heavy beat and eight per light beat,
        so an export takes 32,800 cycles instead of about 8,200.
      - Moderate
      - The sweep reads all sub-tables and both rows in parallel, clears behind
        the read, and the specification states the minimum epoch length.
-     - Test ``epoch_min_length``. Not yet written.
+     - Test ``epoch_min_length``.
    * - DR-8
      - Reset falls after an AW and 20 W beats. The master forgets the burst
        while the memory still waits for its beats.
      - Moderate
      - The reset of the block is also the reset of all bus interfaces and of
        the memory behind them.
-     - Test ``reset_mid_export``. Not yet written.
+     - Test ``reset_mid_traffic``.
    * - DR-9
      - Export disabled with timer swaps. No completion record gives the closed
        epoch's total, so later boundaries cannot be placed.
      - Moderate
      - Each commit latches the closed epoch's number and totals in registers
        and raises an epoch-closed cause.
-     - Test ``export_disabled``. Not yet written.
+     - Test ``export_disabled``.
    * - DR-10
      - A swap from IPv4 5-tuple in packet mode to IPv6 /64 in byte mode while
        a record waits in the merge queue. The record is filtered by the old
@@ -107,8 +107,7 @@ are listed in the following table.
      - Moderate
      - The merge queue holds raw beats. Extraction, filter and increments are
        applied after it, from the modes of the stamped bank.
-     - Test ``swap_in_flight``. Not yet written. Test ``key_modes`` changes
-       modes by command swap on a quiet port only.
+     - Test ``swap_in_flight``.
 
 2. Second Review
 ================
@@ -136,7 +135,7 @@ table gives the outcome on the design as it stands.
        export enable drops a waiting epoch, and a started export finishes.
        Ring registers accept writes only while export is disabled and idle,
        and answer SLVERR otherwise.
-     - Test ``ring_shutdown`` is in the test plan. Not yet written.
+     - Test ``ring_shutdown``.
 
 3. Findings During Design
 =========================
@@ -163,6 +162,7 @@ specification. The plan was changed as stated.
      - An install is flagged when any of the key's buckets in a lower
        sub-table holds a set flag. Buckets never empty within an epoch, so
        the bucket a key was evicted from stays flagged.
-     - Reference model self-test ``reinstall`` and its random runs, which
-       check that no unsaturated flow falls short. The heavy testbench and
-       the top-level tests compare the design with the model.
+     - Test ``install_flag``, the directed reinstall case of the heavy unit
+       test at every distance, and the reference model self-test ``reinstall``
+       with its random runs, which check that no unsaturated flow falls
+       short.

@@ -231,10 +231,19 @@ eviction on the bucket in sub-table ``t`` always holds a flagged entry. An
 install whose lower buckets are all unflagged therefore holds a key that has
 never had units in the light part.
 
+In byte mode a record of length zero installs with ``vote_plus`` zero, so
+any later charge of that bucket evicts it with zero units.
+
 A record therefore makes at most one light update. The units of an eviction
 are ``vote_plus`` in packet mode and ``ceil(vote_plus / 64)`` in byte mode, and
 in byte mode the eviction adds ``64 · units - vote_plus`` to the rounding
 tally. An update with zero units changes no counter and no tally.
+
+In packet mode the vote+ limit takes 2^36 records of one flow, which no
+simulation of the block can send. The heavy unit testbench covers it by
+driving the unit's increment directly, with 65,535 per operation in packet
+mode, and no top-level test reaches it. In byte mode the limit is reached at
+the top level with about 1.05 million records of 65,535 bytes.
 
 5.2 Sequential Semantics
 ------------------------

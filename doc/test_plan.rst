@@ -28,53 +28,79 @@ its own that drives the unit directly at one operation per cycle.
 2. Tests
 ========
 
-The tests are listed in the following table, with the make target that runs
-each. A test marked planned is not written yet.
+The unit and model tests are listed in the following table. Each runs with
+``make test-<name>``.
 
-======================  ===========================  ================================================
-Test                    Target                       Checks
-======================  ===========================  ================================================
-common                  ``make test-common``         FIFO, skid buffer and RAM wrapper against queue
-                                                     and array models
-heavy                   ``make test-heavy``          sre_heavy alone at one operation per cycle,
-                                                     small key pools, λ 2 to 32, both count modes,
-                                                     every light operation and the final table
-smoke                   ``make test-top-smoke``      Records and queries in key mode 0, one export
-key_modes               ``make test-top-key_modes``  Every key mode and the filter, counters
-count_modes             ``make test-top-count_modes`` Packet and byte mode, lengths 0 to 65,535
-heavy_rules             ``make test-top-heavy_rules`` Install, match, charge and eviction in one
-                                                     bucket set at λ 2, 4 and 32
-random_100k             ``make test-top-random_100k`` 100,000 records over every key and count mode,
-                                                     eight epochs exported by command swap
-hazards                 planned                      Same key back to back, the record after its
-                                                     eviction, one bucket at λ 2 with no stall
-saturation              planned                      vote+ and light saturation in both count modes,
-                                                     lost tallies
-big_flow                planned                      Byte mode at λ 32, one flow past 2^31 bytes,
-                                                     then charged, no early eviction
-qry_saturated           planned                      Both ports saturated for 100,000 cycles, query
-                                                     order, record rate at least 15 of 16
-rsp_stall               planned                      m_axis_rsp stalled for 10,000 cycles at full
-                                                     record rate
-swap_in_flight          planned                      Swap with records in flight and a key and count
-                                                     mode change, queries saturated
-cfg_rewrite             planned                      Timer swaps while the matrices are rewritten,
-                                                     armed and unarmed
-cfg_commit_race         planned                      Shadow write aimed at the commit cycle
-ring_full               planned                      Full ring, deferred swaps and their count
-epoch_min_length        planned                      Timer epochs just above and below the minimum
-export_disabled         planned                      Timer swaps and queries with export disabled,
-                                                     then enabled again
-ring_shutdown           planned                      Export enable cleared while an epoch waits for
-                                                     a slot, ring registers rewritten, SLVERR on a
-                                                     ring write while busy
-export_errors           planned                      SLVERR and DECERR on a data burst and on a
-                                                     completion record
-reset_mid_traffic       planned                      Reset during records, queries and an export
-                                                     burst, then a full epoch checked
-first_cycle             planned                      An access on every port in the first cycle
-                                                     after reset and during initialization
-counters                planned                      Every counter and interrupt cause
-accuracy                planned                      Three Zipf traces, F1, relative error and
-                                                     cardinality
-======================  ===========================  ================================================
+======================  ==================================================================
+Test                    Checks
+======================  ==================================================================
+model-selftest          Reference model against cases worked by hand from the
+                        specification, and its sum invariant on random runs
+common                  FIFO, skid buffer and RAM wrapper against queue and array models
+ingress                 Merge order, query spacing and credits, key formats, record rate
+epoch                   Epoch manager and CSR block: registers, arming, deferral, timer,
+                        hold window, counters
+export                  Export unit alone: slot layout, ring, errors, drops, reset
+heavy                   sre_heavy alone at one operation per cycle: small key pools on
+                        one bucket set, λ 2 to 32, both count modes, forwarding at every
+                        distance, resets, maintenance read-back of every bucket
+heavy_saturate          Byte-mode vote+ overflow and vote- saturation at λ 32
+heavy_packet_saturate   Packet-mode vote+ overflow reached with increments of 65,535
+======================  ==================================================================
+
+The top-level tests are listed in the following table. Each runs with
+``make test-top-<name>``, on its own fixed seed.
+
+======================  ==================================================================
+Test                    Checks
+======================  ==================================================================
+smoke                   Records and queries in key mode 0, two exports
+key_modes               Every key mode and the version filter, counters
+count_modes             Packet and byte mode, lengths 0 to 65,535
+heavy_rules             Install, match, charge and eviction in one bucket set at λ 2, 4
+                        and 32
+install_flag            Install behind a flagged lower bucket after an eviction
+random_100k             Over 100,000 records over every key and count mode, eight epochs
+                        exported by command swap
+hazards                 Same key 1 to 6 records apart, evicted key back 1 to 5 records
+                        later, queries right behind, both count modes, λ 2 and 32
+one_bucket              Every record on one bucket set at λ 2, record accepted every cycle
+light_saturation        Light counters saturated in both count modes, lost tallies
+vplus_saturation_bytes  Byte-mode vote+ overflow at 2^36 bytes with about 1.05 million
+                        maximum-length records
+big_flow                Byte mode at λ 32, a flow past 2^31 bytes charged without early
+                        eviction, and the threshold itself
+qry_saturated           Both ports saturated for 100,000 cycles, query order, record rate
+rec_idle_rate           Query port idle, record rate over 100,000 cycles
+rsp_stall               m_axis_rsp stalled for 10,000 cycles at full record rate
+query_evict             Queries right behind an eviction, and for keys just installed,
+                        matched and charged
+swap_in_flight          Command swaps with traffic in flight, key and count mode changes,
+                        queries saturated
+cfg_rewrite             Timer swaps while the matrices are rewritten, armed and unarmed
+cfg_commit_race         Shadow and arm writes from 2 cycles before to 4 after a swap
+export_disabled         Timer swaps and queries with export disabled, then enabled
+export_errors           SLVERR and DECERR on data bursts and completion records
+ring_full               Full ring, deferred swaps counted once, slots freed
+epoch_min_length        Timer epochs at and below the minimum epoch length
+ring_shutdown           Export disabled while an epoch waits, ring registers locked and
+                        rewritten, a started export finished
+reset_mid_traffic       Reset during records, queries and an export burst, reset values,
+                        then a full epoch
+first_cycle             Accesses in the first cycle after reset and during initialization
+counters                Every counter and interrupt cause
+accuracy_s08            Zipf trace of skew 0.8 (``make accuracy``)
+accuracy_s10            Zipf trace of skew 1.0 (``make accuracy``)
+accuracy_s12            Zipf trace of skew 1.2 (``make accuracy``)
+======================  ==================================================================
+
+Every top-level test compares every response and every exported slot and
+completion record with the reference model, and checks the sum invariant of
+both rows on every epoch exported with its light array.
+
+3. Not Yet Covered
+==================
+
+The formal harness of the three invariants and of forwarding equivalence, and
+the coverage measurement, are not written yet. The accuracy tests are run by
+``make accuracy`` and not by CI, because each takes several minutes.
