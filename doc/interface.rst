@@ -635,7 +635,9 @@ Offset  Name                 Access  Description
                                      0x400 + 16c + 4w, up to 0x8BC
 ======  ===================  ======  ==========================================================
 
-CFG_MODE, CFG_EPOCH_LEN and the matrix words are the shadow registers. A λ log2
+Every register resets to zero, except ID and VERSION, and CFG_MODE and
+ACT_MODE, which reset to 0x30 (the configuration of section 9.3). CFG_MODE,
+CFG_EPOCH_LEN and the matrix words are the shadow registers. A λ log2
 field written below 1 is stored as 1 and one above 5 is stored as 5. A write
 to CONSUMER with a value not below the slot count is ignored and answered with
 SLVERR.

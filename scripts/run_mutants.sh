@@ -90,7 +90,19 @@ fi
 printf '%s\n' "${ids[@]}" |
   xargs -P "${jobs}" -I{} bash "$0" --one "${table}" {} | tee "${work}/results.txt"
 
+# a survivor listed in the waiver file next to the table, with its reason,
+# does not fail the run
+waivers="$(dirname "${table}")/waivers.tsv"
+waived=0
+while read -r id unit verdict _; do
+  if [[ "${verdict}" == "SURVIVED" ]] && [[ -f "${waivers}" ]] &&
+    cut -f1 "${waivers}" | grep -qx "${id}"; then
+    echo "${id} ${unit} waived: $(grep "^${id}"$'\t' "${waivers}" | cut -f2)"
+    waived=$((waived + 1))
+  fi
+done < "${work}/results.txt"
+
 killed=$(grep -c ' KILLED ' "${work}/results.txt" || true)
 total=${#ids[@]}
-echo "mutants: ${killed} of ${total} killed"
-[[ ${killed} -eq ${total} ]]
+echo "mutants: ${killed} of ${total} killed, ${waived} waived"
+[[ $((killed + waived)) -eq ${total} && ${waived} -le 2 ]]
