@@ -105,6 +105,7 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is required but wa
 
 include dv/model/model.mk
 include dv/tb/tb.mk
+include dv/coverage.mk
 
 .PHONY: all lint elab test mutants-ci clean
 .SECONDEXPANSION:
@@ -161,7 +162,7 @@ elab:
 # test
 # -----------------------------------------------------------------------------
 test: model-selftest $(addprefix test-,$(TESTS)) test-top-ci
-	@echo "test: passed model-selftest $(TESTS) top ($(TB_TESTS))"
+	@echo "test: passed model-selftest $(TESTS) top ($(TB_CI_TESTS))"
 
 .SECONDARY: $(foreach test,$(TESTS),$(BUILD)/test/$(test)/Vtest)
 
