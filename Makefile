@@ -106,6 +106,7 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is required but wa
 include dv/model/model.mk
 include dv/tb/tb.mk
 include dv/coverage.mk
+include syn/synth.mk
 
 .PHONY: all lint elab test mutants-ci clean
 .SECONDEXPANSION:
