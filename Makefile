@@ -47,10 +47,10 @@ design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_S
 # Tests
 # -----------------------------------------------------------------------------
 # A test NAME needs NAME_TOP and NAME_SOURCES (Verilog, SystemVerilog and C
-# files for DPI). NAME_DEPS lists included files that only trigger a rebuild,
-# NAME_VFLAGS adds Verilator options and NAME_ARGS adds run-time arguments. The
-# run passes only when the simulation exits with status zero and prints a line
-# that reads PASS.
+# files for DPI), or NAME_BUILD naming another test whose binary it runs.
+# NAME_DEPS lists included files that only trigger a rebuild, NAME_VFLAGS adds
+# Verilator options and NAME_ARGS adds run-time arguments. The run passes only
+# when the simulation exits with status zero and prints a line that reads PASS.
 TESTS ?= common ingress epoch export heavy heavy_saturate heavy_packet_saturate
 
 common_TOP     := tb_sre_common
@@ -165,7 +165,9 @@ elab:
 test: model-selftest $(addprefix test-,$(TESTS)) test-top-ci
 	@echo "test: passed model-selftest $(TESTS) top ($(TB_CI_TESTS))"
 
-.SECONDARY: $(foreach test,$(TESTS),$(BUILD)/test/$(test)/Vtest)
+test_build = $(or $($(1)_BUILD),$(1))
+
+.SECONDARY: $(foreach test,$(TESTS),$(BUILD)/test/$(call test_build,$(test))/Vtest)
 
 $(BUILD)/test/%/Vtest: $$($$*_SOURCES) $$($$*_DEPS) $(HEADERS) Makefile
 	@$(call need,$(VERILATOR))
@@ -176,7 +178,8 @@ $(BUILD)/test/%/Vtest: $$($$*_SOURCES) $$($$*_DEPS) $(HEADERS) Makefile
 	  -Mdir $(BUILD)/test/$*/obj -o ../Vtest $($*_SOURCES) > $(BUILD)/test/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/test/$*/build.log >&2; exit 1; }
 
-test-%: $(BUILD)/test/%/Vtest
+test-%: $(BUILD)/test/$$(call test_build,$$*)/Vtest
+	@mkdir -p $(BUILD)/test/$*
 	timeout $(TEST_TIMEOUT) $< $(SIM_RUN_ARGS) $($*_ARGS) 2>&1 | tee $(BUILD)/test/$*/run.log
 	@grep -qx 'PASS' $(BUILD)/test/$*/run.log || { echo "error: test $* did not pass" >&2; exit 1; }
 

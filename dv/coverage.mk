@@ -25,10 +25,9 @@ COV_UNIT_TESTS = $(TESTS)
 COV_TB_TESTS   = $(filter-out $(TB_KNOWN_FAIL),$(TB_TESTS))
 COV_TB_FLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(COV_TB_OBJ),$(TB_FLAGS)) $(COV_FLAGS) $(COV_CONFIG)
 
-# A unit test runs the binary of NAME_BUILD when it is set, its own when it
-# has NAME_TOP, and otherwise that of the unit test whose name prefixes its own
-# (heavy for heavy_saturate).
-cov_build = $(or $($(1)_BUILD),$(if $($(1)_TOP),$(1)),$(firstword $(foreach base,$(TESTS),$(if $(and $($(base)_TOP),$(filter $(base)_%,$(1))),$(base)))),$(1))
+# A unit test runs the binary named by the Makefile's test_build, its own
+# unless NAME_BUILD names another (heavy for heavy_saturate).
+cov_build = $(call test_build,$(1))
 
 cov_need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is required but was not found" >&2; exit 127; }
 

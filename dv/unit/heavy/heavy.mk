@@ -20,14 +20,7 @@ heavy_ARGS    := +test=random +ops=200000
 
 # The saturation tests run the binary of the random test with other
 # arguments, so the three share one build.
-HEAVY_BINARY := $(BUILD)/test/heavy/Vtest
-
-heavy_saturate_ARGS        := +test=saturate
-heavy_packet_saturate_ARGS := +test=packet_saturate
-
-.PHONY: test-heavy_saturate test-heavy_packet_saturate
-
-test-heavy_saturate test-heavy_packet_saturate: test-heavy%: $(HEAVY_BINARY)
-	@mkdir -p $(BUILD)/test/heavy$*
-	timeout $(TEST_TIMEOUT) $< $(SIM_RUN_ARGS) $(heavy$*_ARGS) 2>&1 | tee $(BUILD)/test/heavy$*/run.log
-	@grep -qx 'PASS' $(BUILD)/test/heavy$*/run.log || { echo "error: test heavy$* did not pass" >&2; exit 1; }
+heavy_saturate_BUILD        := heavy
+heavy_saturate_ARGS         := +test=saturate
+heavy_packet_saturate_BUILD := heavy
+heavy_packet_saturate_ARGS  := +test=packet_saturate
