@@ -84,9 +84,59 @@ Port                       Direction  Width  Description
 ``irq``                    out        1      Level interrupt (section 11.4)
 =========================  =========  =====  =====================================
 
-The AXI4-Lite slave handles one access at a time. It accepts a write when both
-AWVALID and WVALID are high, and answers every address, including the
-unmapped ones, so an access never hangs. The AXI4 master has no read channels.
+The AXI4-Lite slave drives AWREADY, WREADY and ARREADY from flops, so no
+``s_axil`` output depends combinationally on an ``s_axil`` input. It holds one
+write and one read at a time. AWREADY is high while no write address is held,
+WREADY while no write data is held, and ARREADY while no read is held. Address
+and data of a write are taken in either order or in the same cycle, and the
+write is carried out once both are held. Every address is answered, including
+the unmapped ones, so an access never hangs. The timing of an access and the
+order of a read and a write that meet are given in section 11. The AXI4
+master has no read channels.
+
+2.1 Size Parameters
+-------------------
+
+``sre_top`` has three size parameters, passed down to every unit that depends
+on them. Their defaults are the sizes used everywhere else in this
+specification. The parameters are listed in the following table.
+
+==================  =======  ============================================================
+Parameter           Default  Supported values
+==================  =======  ============================================================
+``HEAVY_TABLES``    4        2 or 4 sub-tables per bank
+``HEAVY_DEPTH``     2048     Buckets per sub-table, a power of two from 4 to 2,048
+``LIGHT_COUNTERS``  65536    8-bit counters per light row, a power of two from 64 to
+                             65,536, and at least 8 times ``HEAVY_DEPTH``
+==================  =======  ============================================================
+
+The quantities that follow from the sizes are listed in the following table,
+with ``T`` = ``HEAVY_TABLES``, ``B`` = ``HEAVY_DEPTH`` and ``C`` =
+``LIGHT_COUNTERS``.
+
+==========================  ===============================  ================
+Quantity                    Value                            Default
+==========================  ===============================  ================
+Heavy index width           log2 ``B``                       11
+Light index width           log2 ``C``                       16
+Light words per row         ``C`` / 8                        8,192
+Hash columns                ``T`` log2 ``B`` + 2 log2 ``C``  76
+Matrix words                4 per hash column                304
+Heavy area of a slot        32 ``T B`` bytes                 256 KiB
+Light area of a slot        2 ``C`` bytes                    128 KiB
+Initialization              ``C`` / 8 cycles plus a few      8,192 plus a few
+==========================  ===============================  ================
+
+The ports, the record, query and response formats, the bucket word and the
+completion record are the same at every size. Light indices narrower than 16
+bits sit in the low bits of their bucket fields, and the upper bits are zero.
+The GEOMETRY register (section 11.1) gives the sizes to software. The matrix
+registers end at the last word of the last hash column, and every later
+address up to 0x8BC returns SLVERR.
+
+Sizes other than the default are used by the layout flow and by the formal
+harness. The top-level tests that run at a reduced size are named in the test
+plan.
 
 3. Records
 ==========
@@ -275,6 +325,8 @@ Packets      8               ``i[15:3]``    ``8 · i[2:0]`` up
 Bytes        16              ``i[15:3]``    ``16 · i[2:1]`` up
 ===========  ==============  =============  ====================
 
+At other sizes the word is given by all index bits above bit 2.
+
 6.2 Update
 ----------
 
@@ -328,7 +380,8 @@ Columns    Index
 
 Bit ``j`` of an index is the parity of the key ANDed with the column of that
 bit (column ``11t + j`` for heavy index ``t``, column ``44 + 16r + j`` for light
-index ``r``). Column ``c`` is held in four matrix registers (section 11), with
+index ``r``). At other sizes the columns keep this order, with ``log2 B``
+columns per heavy index and ``log2 C`` per light index (section 2.1). Column ``c`` is held in four matrix registers (section 11), with
 key bits ``32w + 31`` to ``32w`` in word ``w``. Every operation is hashed with
 the matrices of the epoch it is stamped with.
 
@@ -396,19 +449,26 @@ key mode, count mode, λ and matrices of that bank's epoch.
 ------------------
 
 Reset clears all control state but not the RAM contents. The block then clears
-both banks, which takes 8,192 cycles plus a few cycles of start-up. Until it
+both banks, one light word per row and cycle, which takes ``C`` / 8 cycles
+(8,192 at the default size) plus a few cycles of start-up. Until it
 ends, ``s_axis_rec_tready`` and ``s_axis_qry_tready`` stay low, the ready bit of
 the status register reads zero, and no export runs. The AXI4-Lite slave
-accepts accesses from the first cycle after reset. A swap command issued during
+takes an access presented in the first cycle after reset in the second
+(section 11). A swap command issued during
 initialization is held until it ends (section 9.2).
 
 9.2 Swaps
 ---------
 
 A swap is requested by the epoch timer or by a command (control register,
-swap bit). The timer counts cycles from the start of the epoch and requests a
-swap when the active epoch length has passed. An epoch length of zero disables
-the timer. After a request the timer stops until the next swap.
+swap bit). An epoch starts in its commit cycle, and the first epoch after
+reset starts in the first cycle in which initialization has ended. The timer
+requests its swap two cycles before the active epoch length has passed, so an
+epoch of length ``L`` whose swap does not wait lasts exactly ``L`` cycles, and
+the next commit falls ``L`` cycles after its own. An epoch length of 1 or 2
+requests in the first cycle of the epoch, when the old bank is never free, so
+such an epoch always waits. An epoch length of zero disables the timer. After
+a request the timer stops until the next swap.
 
 A request commits the swap only when initialization has ended and the other
 bank has been exported or dropped and cleared. A request that finds the other
@@ -436,15 +496,15 @@ after the commit the old bank is handed to the export unit (section 10).
 -----------------
 
 Software writes the shadow registers (configuration mode, epoch length and the
-304 matrix words) and then sets the arm bit. Any write to a shadow register
+matrix words) and then sets the arm bit. Any write to a shadow register
 clears the arm bit, so a set that is half written is never loaded. A commit
-without the arm bit keeps the active configuration and generation. Shadow
-writes are not accepted (AWREADY and WREADY stay low) while a commit is being
-decided and its configuration loaded, a window of at most four cycles, so a
-shadow write lands either wholly before or wholly after the load. The commit
-samples the arm bit in the cycle before the commit cycle. A write that sets
-the arm bit in the commit cycle takes effect after the commit and stays set
-for the next commit.
+without the arm bit keeps the active configuration and generation. A shadow
+write that is held while a commit is being decided and its configuration
+loaded, a window of at most four cycles, is carried out after the window and
+answered then, so a shadow write lands either wholly before or wholly after
+the load. The commit samples the arm bit in the cycle before the commit cycle.
+A write that sets the arm bit in the commit cycle takes effect after the
+commit and stays set for the next commit.
 
 The generation starts at zero after reset. The configuration after reset is
 key mode 0, packet mode, λ = 8, epoch length zero and all matrix words zero.
@@ -503,12 +563,15 @@ are listed in the following table.
 =============  ===========  ==========================================================
 Offset         Size         Content
 =============  ===========  ==========================================================
-0              256 KiB      Heavy buckets, 32 bytes each, bucket ``b`` of sub-table
-                            ``t`` at offset ``32 · (4b + t)``
-262,144        128 KiB      Light words, row-interleaved in blocks of eight words:
+0              32 ``T B``   Heavy buckets, 32 bytes each, bucket ``b`` of sub-table
+                            ``t`` at offset ``32 · (T b + t)``
+32 ``T B``     2 ``C``      Light words, row-interleaved in blocks of eight words:
                             beat ``2k`` holds words ``8k`` to ``8k + 7`` of row 0 and
                             beat ``2k + 1`` the same words of row 1
 =============  ===========  ==========================================================
+
+At the default size the heavy area is 256 KiB and the light area, at offset
+262,144, is 128 KiB.
 
 Each bucket is written as its 256-bit word of section 5, and each light word
 as stored (section 6.1). Within a beat, the lowest bits go to the lowest
@@ -518,7 +581,7 @@ a slot only after its completion record.
 10.3 Export Sequence
 --------------------
 
-An export sweeps the bank once. It reads all four sub-tables and both rows in
+An export sweeps the bank once. It reads all sub-tables and both rows in
 parallel, writes the data into the slot, counts the zero counters of each row,
 and clears every word behind its read. It then waits for the write response of
 every data burst, writes the completion record, and waits for its response.
@@ -526,8 +589,8 @@ With an OKAY response the producer index advances (wrapping at the slot count)
 and the export-done cause is raised. The bank is then free and a waiting swap
 can commit.
 
-The sweep reads 8,192 light words per row at one word per cycle, so an export
-takes about 8,230 cycles plus the response latency of the last burst and of
+The sweep reads the light words of each row at one word per cycle, 8,192 at
+the default size, so an export takes about 8,230 cycles plus the response latency of the last burst and of
 the completion record when the memory accepts one beat per cycle. An epoch
 that is longer than the export time plus the 16-cycle drain never defers its
 successor's swap. The minimum epoch length that never defers is 8,600 cycles
@@ -590,10 +653,35 @@ export-error counter.
 The registers are 32 bits wide at the byte addresses listed below. Reads of
 reserved bits return zero. A read or write of an address that is not listed or
 not word aligned returns SLVERR, and a write to a read-only register returns
-SLVERR and changes nothing. When a read and a write arrive together, the slave
-serves them one after the other in either order. A read of a CLOSED register
-within 16 cycles of a commit is answered once those 16 cycles have passed, so
-it always returns the final totals of the closed epoch.
+SLVERR and changes nothing. A read of a CLOSED register within 16 cycles of a
+commit is answered once those 16 cycles have passed, so it always returns the
+final totals of the closed epoch.
+
+An access runs through the steps listed in the following table. Cycle ``t``
+is the cycle named in the first column.
+
+=========================================  ==============================================
+Event in cycle ``t``                       Outcome
+=========================================  ==============================================
+AW or W handshake                          That ready is low from ``t + 1`` until the
+                                           cycle after the B handshake
+Both AW and W held, from cycle ``t`` on    The write is carried out in cycle ``t + 1``
+                                           (the register holds the new value from
+                                           ``t + 2``), and BVALID rises in ``t + 2``.
+                                           A shadow write waits while a commit is
+                                           decided and loaded (section 9.3).
+AR handshake                               The register is read in cycle ``t + 1``, and
+                                           RVALID rises in ``t + 2`` at the earliest.
+                                           ARREADY is low from ``t + 1`` until the cycle
+                                           after the R handshake.
+First cycle with ``rst_n`` high            AWREADY, WREADY and ARREADY are low. They are
+                                           high from the second cycle.
+=========================================  ==============================================
+
+A read and a write of the same register that are carried out in the same
+cycle are ordered read first, so the read returns the value from before the
+write. A read in a later cycle returns the written value. Writes are carried
+out in the order of their completion, and a read never waits for a write.
 
 11.1 Register Map
 -----------------
@@ -615,6 +703,9 @@ Offset  Name                 Access  Description
 0x024   CFG_EPOCH_LEN        RW      Shadow epoch length in cycles, zero disables the timer
 0x028   ACT_MODE             RO      Active mode, same layout as CFG_MODE
 0x02C   ACT_EPOCH_LEN        RO      Active epoch length
+0x030   GEOMETRY             RO      Sizes: ``HEAVY_TABLES`` 7:0, log2 ``HEAVY_DEPTH`` 15:8,
+                                     log2 ``LIGHT_COUNTERS`` 23:16 (0x00100B04 at the
+                                     default size)
 0x040   SLOT_BASE_LO         RW      Slot ring base, bits 31:12 (bits 11:0 read zero)
 0x044   SLOT_BASE_HI         RW      Slot ring base, bits 63:32
 0x048   SLOT_STRIDE          RW      Slot stride, bits 31:12 (bits 11:0 read zero)
@@ -631,8 +722,9 @@ Offset  Name                 Access  Description
 0x07C   CLOSED_BYTES_LO      RO      Byte total of the last closed epoch, bits 31:0
 0x080   CLOSED_BYTES_HI      RO      Byte total of the last closed epoch, bits 47:32
 0x100   CNT_*                RO      Event counters (section 11.5)
-0x400   MATRIX               RW      304 matrix words, column ``c`` word ``w`` at
-                                     0x400 + 16c + 4w, up to 0x8BC
+0x400   MATRIX               RW      Matrix words, column ``c`` word ``w`` at
+                                     0x400 + 16c + 4w, up to 0x8BC at the default size
+                                     (section 2.1)
 ======  ===================  ======  ==========================================================
 
 Every register resets to zero, except ID and VERSION, and CFG_MODE and
