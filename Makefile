@@ -5,7 +5,7 @@
 SHELL       := bash
 .SHELLFLAGS := -eu -o pipefail -c
 
-BUILD     := build
+BUILD     ?= build
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys

@@ -7,7 +7,7 @@
 
 .SECONDEXPANSION:
 
-COV_DIR       := build/coverage
+COV_DIR       := $(BUILD)/coverage
 COV_WAIVERS   := dv/coverage_waivers.txt
 COV_THRESHOLD := 90
 COV_FLAGS     := --coverage-line --coverage-user

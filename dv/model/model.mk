@@ -3,7 +3,7 @@
 # =============================================================================
 
 MODEL_SRC_DIR   := dv/model
-MODEL_BUILD_DIR := build/model
+MODEL_BUILD_DIR := $(BUILD)/model
 MODEL_CC        ?= gcc
 MODEL_CXX       ?= g++
 MODEL_CFLAGS    := -O2 -Wall -Wextra -Werror

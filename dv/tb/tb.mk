@@ -3,7 +3,7 @@
 # =============================================================================
 # Included from the top Makefile, with paths relative to the repository root.
 
-TB_BUILD       ?= build/tb
+TB_BUILD       ?= $(BUILD)/tb
 TB_OBJ         := $(TB_BUILD)/obj
 TB_BINARY      := $(TB_OBJ)/Vtb_top
 VERILATOR      ?= verilator
