@@ -61,16 +61,30 @@
 `define SRE_ROUND_W             6
 
 // -----------------------------------------------------------------------------
-// Hash
+// Sizes
 // -----------------------------------------------------------------------------
+// Defaults of the size parameters of sre_top and of the units under it. Every
+// width that follows from a size is taken from the macros below, with the
+// module's own parameters as arguments.
 `define SRE_HEAVY_TABLES        4
-`define SRE_HEAVY_IDX_W         11
 `define SRE_HEAVY_DEPTH         2048
+`define SRE_LIGHT_COUNTERS      65536
 `define SRE_LIGHT_ROWS          2
-`define SRE_LIGHT_IDX_W         16
-`define SRE_HASH_COLS           76
-`define SRE_MATRIX_W            9728
-`define SRE_MATRIX_WORDS        304
+`define SRE_LIGHT_PER_WORD      8
+
+`define SRE_HEAVY_IDX_W(depth)              $clog2(depth)
+`define SRE_LIGHT_IDX_W(counters)           $clog2(counters)
+`define SRE_LIGHT_DEPTH(counters)           ((counters) / `SRE_LIGHT_PER_WORD)
+`define SRE_MAINT_ADDR_W(counters)          $clog2((counters) / `SRE_LIGHT_PER_WORD)
+`define SRE_ZERO_COUNT_W(counters)          ($clog2(counters) + 1)
+`define SRE_HASH_COLS(tables, depth, counters) \
+    ((tables) * $clog2(depth) + `SRE_LIGHT_ROWS * $clog2(counters))
+`define SRE_MATRIX_W(tables, depth, counters) \
+    (`SRE_HASH_COLS(tables, depth, counters) * `SRE_KEY_W)
+`define SRE_MATRIX_WORDS(tables, depth, counters) \
+    (`SRE_HASH_COLS(tables, depth, counters) * `SRE_KEY_W / 32)
+`define SRE_HEAVY_AREA_BYTES(tables, depth) ((tables) * (depth) * 32)
+`define SRE_LIGHT_AREA_BYTES(counters)      (`SRE_LIGHT_ROWS * (counters))
 
 // -----------------------------------------------------------------------------
 // Heavy bucket word
@@ -91,8 +105,6 @@
 // Light rows
 // -----------------------------------------------------------------------------
 `define SRE_LIGHT_WORD_W        64
-`define SRE_LIGHT_DEPTH         8192
-`define SRE_LIGHT_ADDR_W        13
 `define SRE_LIGHT_MIN_W         16
 `define SRE_TALLY_W             48
 
@@ -100,7 +112,6 @@
 // Banks, maintenance and pipeline timing
 // -----------------------------------------------------------------------------
 `define SRE_BANKS               2
-`define SRE_MAINT_ADDR_W        13
 `define SRE_RAM_RD_LATENCY      2
 `define SRE_MAINT_RD_LATENCY    3
 `define SRE_HEAVY_LATENCY       5
@@ -125,12 +136,7 @@
 `define SRE_AXI_ID_W            4
 `define SRE_AXI_LEN_W           8
 `define SRE_RING_IDX_W          16
-`define SRE_HEAVY_BEATS         4096
-`define SRE_LIGHT_BEATS         2048
-`define SRE_HEAVY_AREA_BYTES    262144
-`define SRE_LIGHT_AREA_BYTES    131072
 `define SRE_COMP_BYTES          64
-`define SRE_ZERO_COUNT_W        17
 
 // completion record fields (bit offsets in the 512-bit beat)
 `define SRE_CMP_EPOCH_LSB       0
@@ -174,6 +180,7 @@
 `define SRE_REG_CFG_EPOCH_LEN   12'h024
 `define SRE_REG_ACT_MODE        12'h028
 `define SRE_REG_ACT_EPOCH_LEN   12'h02C
+`define SRE_REG_GEOMETRY        12'h030
 `define SRE_REG_SLOT_BASE_LO    12'h040
 `define SRE_REG_SLOT_BASE_HI    12'h044
 `define SRE_REG_SLOT_STRIDE     12'h048
@@ -191,7 +198,6 @@
 `define SRE_REG_CLOSED_BYTES_HI 12'h080
 `define SRE_REG_CNT_BASE        12'h100
 `define SRE_REG_MATRIX_BASE     12'h400
-`define SRE_REG_MATRIX_LAST     12'h8BC
 
 // counter indices (each counter is a LO/HI pair at CNT_BASE + 8 * index)
 `define SRE_CNT_RECORDS         0
@@ -227,6 +233,11 @@
 `define SRE_IRQ_EXPORT_DONE     1
 `define SRE_IRQ_DATA_ERROR      2
 `define SRE_IRQ_COMP_ERROR      3
+
+// geometry register fields
+`define SRE_GEO_TABLES_LSB      0
+`define SRE_GEO_DEPTH_LOG2_LSB  8
+`define SRE_GEO_LIGHT_LOG2_LSB  16
 
 // configuration mode register fields
 `define SRE_CFG_KEY_MODE_LSB    0

@@ -1,36 +1,42 @@
 // =============================================================================
-// sre_light_checker.sv : latency, forwarding and saturation checks for sre_light
+// sre_light_checker.sv : forwarding, saturation and sum checks for sre_light
 // =============================================================================
 
+`include "sre_defs.vh"
+
 module sre_light_checker #(
-    parameter int ADDR_W = 13
+    parameter  int LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS,
+    localparam int IDX_W          = `SRE_LIGHT_IDX_W(LIGHT_COUNTERS),
+    localparam int ADDR_W         = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS),
+    localparam int LIDX_W         = `SRE_LIGHT_ROWS * IDX_W
 ) (
     input logic clk,
     input logic rst_n,
 
     // light operation
-    input logic        lop_valid,
-    input logic        lop_query,
-    input logic        lop_update,
-    input logic        lop_bank,
-    input logic        lop_count_mode,
-    input logic [31:0] lop_index,
-    input logic [35:0] lop_units,
-    input logic [ 5:0] lop_rounding,
-    input logic [15:0] lop_tag,
-    input logic        lop_found,
-    input logic        lop_flag,
-    input logic [35:0] lop_vote_plus,
+    input logic              lop_valid,
+    input logic              lop_query,
+    input logic              lop_update,
+    input logic              lop_bank,
+    input logic              lop_count_mode,
+    input logic [LIDX_W-1:0] lop_index,
+    input logic [      35:0] lop_units,
+    input logic [       5:0] lop_rounding,
+    input logic [      15:0] lop_tag,
+    input logic              lop_found,
+    input logic              lop_flag,
+    input logic [      35:0] lop_vote_plus,
 
     // maintenance and tallies
-    input logic        maint_bank,
-    input logic        maint_all_banks,
-    input logic        maint_light_rd_en,
-    input logic        maint_light_wr_en,
-    input logic [ 1:0] tally_clear,
-    input logic [95:0] light_lost0,
-    input logic [95:0] light_lost1,
-    input logic [95:0] light_rounding,
+    input logic         maint_bank,
+    input logic         maint_all_banks,
+    input logic         maint_light_rd_en,
+    input logic         maint_light_wr_en,
+    input logic [127:0] light_maint_rd_data,
+    input logic [  1:0] tally_clear,
+    input logic [ 95:0] light_lost0,
+    input logic [ 95:0] light_lost1,
+    input logic [ 95:0] light_rounding,
 
     // query result
     input logic        qres_valid,
@@ -43,9 +49,19 @@ module sre_light_checker #(
     input logic [15:0] qres_light_min,
     input logic        stat_light_sat,
 
+    // registered maintenance requests
+    input logic              store_maint_rd_en,
+    input logic              store_maint_rd_bank,
+    input logic [ADDR_W-1:0] store_maint_rd_addr,
+    input logic [       1:0] store_maint_wr_en,
+    input logic [ADDR_W-1:0] store_maint_wr_addr,
+
     // internal, row r at [W*r +: W], RAM i = 2 * row + bank
     input logic [       127:0] row_base_word,
     input logic [        31:0] row_old_counter,
+    input logic [         1:0] row_lw_write,
+    input logic [         1:0] row_lw_bank,
+    input logic [2*ADDR_W-1:0] row_lw_addr,
     input logic [       127:0] row_lw_word,
     input logic [         3:0] ram_wr_en,
     input logic [4*ADDR_W-1:0] ram_wr_addr,
@@ -58,7 +74,9 @@ module sre_light_checker #(
     input logic [         5:0] tally_rounding
 );
 
+  localparam int DEPTH = `SRE_LIGHT_DEPTH(LIGHT_COUNTERS);
   localparam int LATENCY = 4;
+  localparam int HISTORY = LATENCY + 1;
   localparam int ROWS = 2;
   localparam int BANKS = 2;
   localparam int RAMS = ROWS * BANKS;
@@ -67,17 +85,18 @@ module sre_light_checker #(
   localparam longint BYTE_MAX = 65535;
 
   typedef struct packed {
-    logic        query;
-    logic        write;
-    logic        bank;
-    logic        mode;
-    logic [31:0] index;
-    logic [35:0] amount;
-    logic [5:0]  rounding;
-    logic [15:0] tag;
-    logic        found;
-    logic        flag;
-    logic [35:0] vote_plus;
+    logic              query;
+    logic              update;
+    logic              write;
+    logic              bank;
+    logic              mode;
+    logic [LIDX_W-1:0] index;
+    logic [35:0]       amount;
+    logic [5:0]        rounding;
+    logic [15:0]       tag;
+    logic              found;
+    logic              flag;
+    logic [35:0]       vote_plus;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -103,12 +122,13 @@ module sre_light_checker #(
   // Operation history
   // ---------------------------------------------------------------------------
   // op_hist[k] is the operation that was at LR k cycles ago
-  op_t op_hist[1:LATENCY];
+  op_t op_hist[1:HISTORY];
   op_t op_now;
   int  live;
 
   always_comb begin
     op_now.query     = lop_valid && lop_query;
+    op_now.update    = lop_valid && !lop_query && lop_update;
     op_now.write     = lop_valid && !lop_query && lop_update && (lop_units != '0);
     op_now.bank      = lop_bank;
     op_now.mode      = lop_count_mode;
@@ -124,15 +144,15 @@ module sre_light_checker #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live <= 0;
-      for (int k = 1; k <= LATENCY; k++) begin
+      for (int k = 1; k <= HISTORY; k++) begin
         op_hist[k] <= '0;
       end
     end else begin
-      if (live < LATENCY) begin
+      if (live < HISTORY) begin
         live <= live + 1;
       end
       op_hist[1] <= op_now;
-      for (int k = 2; k <= LATENCY; k++) begin
+      for (int k = 2; k <= HISTORY; k++) begin
         op_hist[k] <= op_hist[k-1];
       end
     end
@@ -224,7 +244,7 @@ module sre_light_checker #(
       int ram;
       logic [ADDR_W-1:0] addr;
       ram                     = 2 * r + int'(op_hist[2].bank);
-      addr                    = op_hist[2].index[16*r+3+:ADDR_W];
+      addr                    = op_hist[2].index[IDX_W*r+3+:ADDR_W];
       expected_base[64*r+:64] = ram_rd_data[64*ram+:64];
       forwarded[r]            = 1'b0;
       for (int k = 2; k >= 0; k--) begin
@@ -291,7 +311,7 @@ module sre_light_checker #(
           live >= 3 && (op_hist[3].query || op_hist[3].write) |->
           64'(row_old_counter[16*r+:16]) ==
           counter_of(
-          base_word_d1[64*r+:64], op_hist[3].mode, op_hist[3].index[16*r+:3]
+          base_word_d1[64*r+:64], op_hist[3].mode, op_hist[3].index[IDX_W*r+:3]
       ))
       else $error("sre_light: row %0d old counter is not the addressed counter", r);
 
@@ -299,7 +319,7 @@ module sre_light_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           live >= 3 && op_hist[3].write |->
           counter_of(
-          row_lw_word[64*r+:64], op_hist[3].mode, op_hist[3].index[16*r+:3]
+          row_lw_word[64*r+:64], op_hist[3].mode, op_hist[3].index[IDX_W*r+:3]
       ) == longint'(row_old_counter[16*r+:16]) + longint'(op_hist[3].amount) - exp_lost[r])
       else $error("sre_light: row %0d counter is not the saturated sum", r);
 
@@ -308,7 +328,7 @@ module sre_light_checker #(
           live >= 3 && op_hist[3].write |->
           ((row_lw_word[64*r+:64] ^ base_word_d1[64*r+:64]) &
            ~lane_mask(
-          op_hist[3].mode, op_hist[3].index[16*r+:3]
+          op_hist[3].mode, op_hist[3].index[IDX_W*r+:3]
       )) == '0)
       else $error("sre_light: row %0d update changed another counter", r);
 
@@ -317,7 +337,7 @@ module sre_light_checker #(
           live >= 3 && op_hist[3].write |->
           ram_wr_en[2*r+int'(op_hist[3].bank)] &&
           ram_wr_addr[ADDR_W*(2*r+int'(op_hist[3].bank))+:ADDR_W] ==
-          op_hist[3].index[16*r+3+:ADDR_W] &&
+          op_hist[3].index[IDX_W*r+3+:ADDR_W] &&
           ram_wr_data[64*(2*r+int'(op_hist[3].bank))+:64] == row_lw_word[64*r+:64])
       else $error("sre_light: row %0d update not written at LW", r);
 
@@ -393,6 +413,203 @@ module sre_light_checker #(
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Sequential mirror of both banks
+  // ---------------------------------------------------------------------------
+  // The mirror takes each row's LW write and the registered maintenance
+  // clears as they reach the RAM ports, so it holds what a sequential read of
+  // each word returns. It lives across resets like the RAMs do, and a word
+  // counts as known once it has been written.
+  logic [63:0] mirror[BANKS][ROWS][DEPTH];
+  bit          known [BANKS][ROWS][DEPTH];
+
+  initial begin
+    foreach (known[b, r, a]) known[b][r][a] = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < ROWS; r++) begin
+      if (row_lw_write[r]) begin
+        mirror[row_lw_bank[r]][r][row_lw_addr[ADDR_W*r+:ADDR_W]] <= row_lw_word[64*r+:64];
+        known[row_lw_bank[r]][r][row_lw_addr[ADDR_W*r+:ADDR_W]]  <= 1'b1;
+      end
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      if (store_maint_wr_en[b]) begin
+        for (int r = 0; r < ROWS; r++) begin
+          mirror[b][r][store_maint_wr_addr] <= '0;
+          known[b][r][store_maint_wr_addr]  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The word as a sequential read sees it in this cycle, after the writes
+  // that reach the RAM ports in this cycle
+  function automatic logic [63:0] sequential_word(logic bank, int r, logic [ADDR_W-1:0] addr);
+    if (store_maint_wr_en[bank] && store_maint_wr_addr == addr) begin
+      return '0;
+    end
+    if (row_lw_write[r] && row_lw_bank[r] == bank && row_lw_addr[ADDR_W*r+:ADDR_W] == addr) begin
+      return row_lw_word[64*r+:64];
+    end
+    return mirror[bank][r][addr];
+  endfunction
+
+  function automatic bit sequential_known(logic bank, int r, logic [ADDR_W-1:0] addr);
+    return known[bank][r][addr] || (store_maint_wr_en[bank] && store_maint_wr_addr == addr) ||
+        (row_lw_write[r] && row_lw_bank[r] == bank && row_lw_addr[ADDR_W*r+:ADDR_W] == addr);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Forwarding equivalence
+  // ---------------------------------------------------------------------------
+  // The word an operation uses at LA must be the word a sequential read
+  // returns after every earlier operation, including the LW write of the
+  // operation one stage ahead.
+  logic [ROWS-1:0] la_known;
+  logic [ROWS-1:0] la_equal;
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      logic [ADDR_W-1:0] addr;
+      addr        = op_hist[2].index[IDX_W*r+3+:ADDR_W];
+      la_known[r] = sequential_known(op_hist[2].bank, r, addr);
+      la_equal[r] = row_base_word[64*r+:64] == sequential_word(op_hist[2].bank, r, addr);
+    end
+  end
+
+  a_read_initialized :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live >= 2 && (op_hist[2].query || op_hist[2].write) |-> &la_known)
+  else $error("sre_light: bank %0d read at LA before its words were written", op_hist[2].bank);
+
+  a_forward_la :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live >= 2 && (op_hist[2].query || op_hist[2].write) |-> &la_equal)
+  else $error("sre_light: LA words differ from a sequential read in rows %b", ~la_equal);
+
+  // Maintenance reads return the sequential word at the RAM read cycle
+  localparam int MAINT_DATA_DELAY = `SRE_MAINT_RD_LATENCY - 1;
+
+  logic [127:0] maint_expected[1:MAINT_DATA_DELAY];
+  logic         maint_expect  [1:MAINT_DATA_DELAY];
+
+  always_ff @(posedge clk) begin
+    logic [127:0] words;
+    logic         defined;
+    defined = store_maint_rd_en;
+    for (int r = 0; r < ROWS; r++) begin
+      words[64*r+:64] = mirror[store_maint_rd_bank][r][store_maint_rd_addr];
+      defined &= known[store_maint_rd_bank][r][store_maint_rd_addr];
+      // a write to the read address in the read cycle leaves the data undefined
+      if ((row_lw_write[r] && row_lw_bank[r] == store_maint_rd_bank &&
+           row_lw_addr[ADDR_W*r+:ADDR_W] == store_maint_rd_addr) ||
+          (store_maint_wr_en[store_maint_rd_bank] && store_maint_wr_addr == store_maint_rd_addr)) begin
+        defined = 1'b0;
+      end
+    end
+    if (!rst_n) begin
+      for (int k = 1; k <= MAINT_DATA_DELAY; k++) maint_expect[k] <= 1'b0;
+    end else begin
+      maint_expect[1] <= defined;
+      for (int k = 2; k <= MAINT_DATA_DELAY; k++) maint_expect[k] <= maint_expect[k-1];
+    end
+    maint_expected[1] <= words;
+    for (int k = 2; k <= MAINT_DATA_DELAY; k++) maint_expected[k] <= maint_expected[k-1];
+  end
+
+  a_maint_read_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_expect[MAINT_DATA_DELAY] |-> light_maint_rd_data == maint_expected[MAINT_DATA_DELAY])
+  else $error("sre_light: maintenance read data differs from the sequential words");
+
+  // ---------------------------------------------------------------------------
+  // Sum conservation of an update
+  // ---------------------------------------------------------------------------
+  // In each row, the change of the addressed counter at the LW write plus the
+  // change of the row's lost tally two cycles later equals the update's units,
+  // and the rounding tally changes by exactly the rounding carried. The
+  // counter change is taken against the sequential word, and the tally change
+  // against the tally as left by a clear in the same cycle.
+  localparam longint TALLY_MASK = (64'd1 << 48) - 1;
+
+  longint counter_change   [ROWS];
+  longint counter_change_d1[ROWS];
+  longint counter_change_d2[ROWS];
+  logic   [47:0] lost_base [BANKS][ROWS];
+  logic   [47:0] round_base[BANKS];
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      logic [63:0] previous;
+      logic [ 2:0] lane;
+      previous = mirror[op_hist[3].bank][r][op_hist[3].index[IDX_W*r+3+:ADDR_W]];
+      lane = op_hist[3].index[IDX_W*r+:3];
+      counter_change[r] = !op_hist[3].write ? 0 :
+          counter_of(row_lw_word[64*r+:64], op_hist[3].mode, lane) -
+          counter_of(previous, op_hist[3].mode, lane);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < ROWS; r++) begin
+      counter_change_d1[r] <= counter_change[r];
+      counter_change_d2[r] <= counter_change_d1[r];
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      lost_base[b][0] <= tally_clear[b] ? 48'd0 : light_lost0[48*b+:48];
+      lost_base[b][1] <= tally_clear[b] ? 48'd0 : light_lost1[48*b+:48];
+      round_base[b]   <= tally_clear[b] ? 48'd0 : light_rounding[48*b+:48];
+    end
+  end
+
+  logic [ROWS-1:0] row_conserved;
+  logic            rounding_conserved;
+
+  always_comb begin
+    logic [47:0] lost_now[ROWS];
+    lost_now[0] = light_lost0[48*op_hist[HISTORY].bank+:48];
+    lost_now[1] = light_lost1[48*op_hist[HISTORY].bank+:48];
+    for (int r = 0; r < ROWS; r++) begin
+      logic [47:0] lost_change;
+      lost_change = lost_now[r] - lost_base[op_hist[HISTORY].bank][r];
+      row_conserved[r] = ((counter_change_d2[r] + longint'(lost_change)) & TALLY_MASK) ==
+          (longint'(op_hist[HISTORY].amount) & TALLY_MASK);
+    end
+    rounding_conserved = (light_rounding[48*op_hist[HISTORY].bank+:48] - round_base[op_hist[HISTORY].bank]) == 48'(op_hist[HISTORY].rounding);
+  end
+
+  a_sum_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live >= HISTORY && op_hist[HISTORY].update |-> &row_conserved)
+  else
+    $error(
+        "sre_light: update of %0d units at index %h not conserved in rows %b",
+        op_hist[HISTORY].amount,
+        op_hist[HISTORY].index,
+        ~row_conserved
+    );
+
+  a_rounding_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live >= HISTORY && op_hist[HISTORY].update |-> rounding_conserved)
+  else
+    $error(
+        "sre_light: rounding tally of bank %0d does not change by the carried %0d",
+        op_hist[HISTORY].bank,
+        op_hist[HISTORY].rounding
+    );
+
+  c_sum_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      live >= HISTORY && op_hist[HISTORY].update && op_hist[HISTORY].mode &&
+      counter_change_d2[0] != longint'(op_hist[HISTORY].amount));
+
+  c_sum_rounding :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      live >= HISTORY && op_hist[HISTORY].update && op_hist[HISTORY].rounding != '0);
+
+  // ---------------------------------------------------------------------------
   // Maintenance exclusion
   // ---------------------------------------------------------------------------
   // The maintenance channel and the pipeline never use one bank within a few
@@ -432,7 +649,7 @@ module sre_light_checker #(
 endmodule
 
 bind sre_light sre_light_checker #(
-    .ADDR_W(ADDR_W)
+    .LIGHT_COUNTERS(LIGHT_COUNTERS)
 ) u_sre_light_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -452,6 +669,7 @@ bind sre_light sre_light_checker #(
     .maint_all_banks(maint_all_banks),
     .maint_light_rd_en(maint_light_rd_en),
     .maint_light_wr_en(maint_light_wr_en),
+    .light_maint_rd_data(light_maint_rd_data),
     .tally_clear(tally_clear),
     .light_lost0(light_lost0),
     .light_lost1(light_lost1),
@@ -465,8 +683,16 @@ bind sre_light sre_light_checker #(
     .qres_vote_plus(qres_vote_plus),
     .qres_light_min(qres_light_min),
     .stat_light_sat(stat_light_sat),
+    .store_maint_rd_en(maint_rd_en_reg),
+    .store_maint_rd_bank(maint_rd_bank_reg),
+    .store_maint_rd_addr(maint_rd_addr_reg),
+    .store_maint_wr_en(maint_wr_en_reg),
+    .store_maint_wr_addr(maint_wr_addr_reg),
     .row_base_word({g_row[1].u_row.base_word, g_row[0].u_row.base_word}),
     .row_old_counter({g_row[1].u_row.old_counter, g_row[0].u_row.old_counter}),
+    .row_lw_write({g_row[1].u_row.lw_write_reg, g_row[0].u_row.lw_write_reg}),
+    .row_lw_bank({g_row[1].u_row.lw_bank_reg, g_row[0].u_row.lw_bank_reg}),
+    .row_lw_addr({g_row[1].u_row.lw_addr_reg, g_row[0].u_row.lw_addr_reg}),
     .row_lw_word({g_row[1].u_row.lw_word_reg, g_row[0].u_row.lw_word_reg}),
     .ram_wr_en({
       g_row[1].u_row.g_bank[1].wr_en,

@@ -14,7 +14,8 @@ module sre_ram_1r1w_checker #(
     input logic [ADDR_W-1:0] wr_addr
 );
 
-  if (DEPTH * WIDTH > 4096 && DEPTH % 128 != 0) begin : g_depth_check
+  // A tiled RAM fills whole tiles or sits in the low words of one row of tiles
+  if (DEPTH * WIDTH > 4096 && DEPTH > 128 && DEPTH % 128 != 0) begin : g_depth_check
     $fatal(1, "sre_ram_1r1w: tiled DEPTH %0d is not a multiple of 128", DEPTH);
   end
 

@@ -56,8 +56,14 @@ module sre_ram_1r1w #(
       reg  [  TILE_ROWS-1:0] read_select_reg;
       reg                    read_valid_reg;
 
-      assign read_tile_addr  = rd_addr[TILE_ADDR_W-1:0];
-      assign write_tile_addr = wr_addr[TILE_ADDR_W-1:0];
+      // A RAM shallower than one tile uses the low tile words only
+      if (ADDR_W < TILE_ADDR_W) begin : g_short_addr
+        assign read_tile_addr  = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+        assign write_tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+      end else begin : g_tile_addr
+        assign read_tile_addr  = rd_addr[TILE_ADDR_W-1:0];
+        assign write_tile_addr = wr_addr[TILE_ADDR_W-1:0];
+      end
 
       if (TILE_ROWS == 1) begin : g_single_row
         assign read_row_hit  = rd_en;

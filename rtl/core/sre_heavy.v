@@ -3,50 +3,54 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_heavy (
+module sre_heavy #(
+    parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
     input wire clk,
     input wire rst_n,
 
-    input wire                                          hs_valid,
-    input wire                                          hs_query,
-    input wire                                          hs_bank,
-    input wire [                        `SRE_KEY_W-1:0] hs_key,
-    input wire                                          hs_count_mode,
-    input wire [                     `SRE_LAMBDA_W-1:0] hs_lambda_log2,
-    input wire [                        `SRE_INC_W-1:0] hs_increment,
-    input wire [                      `SRE_UNITS_W-1:0] hs_units,
-    input wire [                        `SRE_TAG_W-1:0] hs_tag,
-    input wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hs_heavy_index,
-    input wire [  `SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] hs_light_index,
+    input wire                                                        hs_valid,
+    input wire                                                        hs_query,
+    input wire                                                        hs_bank,
+    input wire [                                      `SRE_KEY_W-1:0] hs_key,
+    input wire                                                        hs_count_mode,
+    input wire [                                   `SRE_LAMBDA_W-1:0] hs_lambda_log2,
+    input wire [                                      `SRE_INC_W-1:0] hs_increment,
+    input wire [                                    `SRE_UNITS_W-1:0] hs_units,
+    input wire [                                      `SRE_TAG_W-1:0] hs_tag,
+    input wire [      HEAVY_TABLES*`SRE_HEAVY_IDX_W(HEAVY_DEPTH)-1:0] hs_heavy_index,
+    input wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] hs_light_index,
 
-    input  wire                                       maint_bank,
-    input  wire                                       maint_all_banks,
-    input  wire                                       maint_heavy_rd_en,
-    input  wire [              `SRE_MAINT_ADDR_W-1:0] maint_rd_addr,
-    input  wire                                       maint_heavy_wr_en,
-    input  wire [              `SRE_MAINT_ADDR_W-1:0] maint_wr_addr,
-    output wire [`SRE_HEAVY_TABLES*`SRE_BUCKET_W-1:0] heavy_maint_rd_data,
+    input  wire                                         maint_bank,
+    input  wire                                         maint_all_banks,
+    input  wire                                         maint_heavy_rd_en,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_rd_addr,
+    input  wire                                         maint_heavy_wr_en,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_wr_addr,
+    output wire [       HEAVY_TABLES*`SRE_BUCKET_W-1:0] heavy_maint_rd_data,
 
-    output wire                                        lop_valid,
-    output wire                                        lop_query,
-    output wire                                        lop_update,
-    output wire                                        lop_bank,
-    output wire                                        lop_count_mode,
-    output wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] lop_index,
-    output wire [                     `SRE_VOTE_W-1:0] lop_units,
-    output wire [                    `SRE_ROUND_W-1:0] lop_rounding,
-    output wire [                      `SRE_TAG_W-1:0] lop_tag,
-    output wire                                        lop_found,
-    output wire                                        lop_flag,
-    output wire [                     `SRE_VOTE_W-1:0] lop_vote_plus,
+    output wire                                                        lop_valid,
+    output wire                                                        lop_query,
+    output wire                                                        lop_update,
+    output wire                                                        lop_bank,
+    output wire                                                        lop_count_mode,
+    output wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] lop_index,
+    output wire [                                     `SRE_VOTE_W-1:0] lop_units,
+    output wire [                                    `SRE_ROUND_W-1:0] lop_rounding,
+    output wire [                                      `SRE_TAG_W-1:0] lop_tag,
+    output wire                                                        lop_found,
+    output wire                                                        lop_flag,
+    output wire [                                     `SRE_VOTE_W-1:0] lop_vote_plus,
 
     output wire stat_eviction,
     output wire stat_vplus_sat,
     output wire stat_heavy_bank
 );
 
-  localparam TABLES = `SRE_HEAVY_TABLES;
-  localparam IDX_W = `SRE_HEAVY_IDX_W;
+  localparam TABLES = HEAVY_TABLES;
+  localparam IDX_W = `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
   localparam INDEX_W = TABLES * IDX_W;
   localparam KEY_W = `SRE_KEY_W;
   localparam VOTE_W = `SRE_VOTE_W;
@@ -56,7 +60,7 @@ module sre_heavy (
   localparam LAMBDA_W = `SRE_LAMBDA_W;
   localparam ROUND_W = `SRE_ROUND_W;
   localparam BUCKET_W = `SRE_BUCKET_W;
-  localparam LIDX_W = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W;
+  localparam LIDX_W = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
 
   // ---------------------------------------------------------------------------
   // HM registers
@@ -191,7 +195,7 @@ module sre_heavy (
   // Window hits, one stage ahead of HF
   // ---------------------------------------------------------------------------
   // The op now in HD writes in the cycle this op reaches HF, so it is matched
-  // on all four indices and qualified there by its outcome.
+  // on every index and qualified there by its outcome.
   wire [TABLES-1:0] hit_pending_next;
   wire [TABLES-1:0] hit_recent_next;
   wire [TABLES-1:0] hit_oldest_next;
@@ -261,7 +265,11 @@ module sre_heavy (
   // ---------------------------------------------------------------------------
   wire [TABLES*BUCKET_W-1:0] ram_rd_data;
 
-  sre_heavy_store u_store (
+  sre_heavy_store #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_store (
       .clk                (clk),
       .rst_n              (rst_n),
       .pipe_rd_en         (hs_valid),
@@ -311,51 +319,55 @@ module sre_heavy (
   wire [       TABLES-1:0] hf_shared;
   wire                     hf_same_key;
 
-  sre_heavy_fetch u_fetch (
-      .hf_bank           (hf_bank_reg),
-      .hf_key            (hf_key_reg),
-      .hf_lambda_log2    (hf_lambda_log2_reg),
-      .hf_increment      (hf_increment_reg),
-      .hf_heavy_index    (hf_heavy_index_reg),
-      .hf_hit_pending    (hf_hit_pending_reg),
-      .hf_hit_recent     (hf_hit_recent_reg),
-      .hf_hit_oldest     (hf_hit_oldest_reg),
-      .ram_rd_data       (ram_rd_data),
-      .hw_table          (hw_table_reg),
-      .hw_word           (hw_word_reg),
-      .win1_word         (win1_word_reg),
-      .win2_word         (win2_word_reg),
-      .hd_valid          (hd_valid_reg),
-      .hd_query          (hd_query_reg),
-      .hd_bank           (hd_bank_reg),
-      .hd_key            (hd_key_reg),
-      .hd_increment      (hd_increment_reg),
-      .hd_heavy_index    (hd_heavy_index_reg),
-      .bucket_valid      (hf_bucket_valid),
-      .bucket_match      (hf_bucket_match),
-      .bucket_flag       (hf_bucket_flag),
-      .bucket_key        (hf_bucket_key),
-      .bucket_vote_plus  (hf_bucket_vote_plus),
-      .bucket_vote_minus (hf_bucket_vote_minus),
-      .bucket_light_index(hf_bucket_light_index),
-      .sum_plain         (hf_sum_plain),
-      .overflow_plain    (hf_overflow_plain),
-      .sum_grow          (hf_sum_grow),
-      .overflow_grow     (hf_overflow_grow),
-      .sum_fresh         (hf_sum_fresh),
-      .minus_plain       (hf_minus_plain),
-      .minus_charge      (hf_minus_charge),
-      .evict_plain       (hf_evict_plain),
-      .evict_grow        (hf_evict_grow),
-      .evict_charge      (hf_evict_charge),
-      .evict_fresh       (hf_evict_fresh),
-      .min_plain         (hf_min_plain),
-      .min_grow          (hf_min_grow),
-      .min_fresh         (hf_min_fresh),
-      .lower_flag_plain  (hf_lower_flag_plain),
-      .lower_flag_except (hf_lower_flag_except),
-      .shared            (hf_shared),
-      .same_key          (hf_same_key)
+  sre_heavy_fetch #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_fetch (
+      .hf_bank          (hf_bank_reg),
+      .hf_key           (hf_key_reg),
+      .hf_lambda_log2   (hf_lambda_log2_reg),
+      .hf_increment     (hf_increment_reg),
+      .hf_heavy_index   (hf_heavy_index_reg),
+      .hf_hit_pending   (hf_hit_pending_reg),
+      .hf_hit_recent    (hf_hit_recent_reg),
+      .hf_hit_oldest    (hf_hit_oldest_reg),
+      .ram_rd_data      (ram_rd_data),
+      .hw_table         (hw_table_reg),
+      .hw_word          (hw_word_reg),
+      .win1_word        (win1_word_reg),
+      .win2_word        (win2_word_reg),
+      .hd_valid         (hd_valid_reg),
+      .hd_query         (hd_query_reg),
+      .hd_bank          (hd_bank_reg),
+      .hd_key           (hd_key_reg),
+      .hd_increment     (hd_increment_reg),
+      .hd_heavy_index   (hd_heavy_index_reg),
+      .bucket_valid     (hf_bucket_valid),
+      .bucket_match     (hf_bucket_match),
+      .bucket_flag      (hf_bucket_flag),
+      .bucket_key       (hf_bucket_key),
+      .bucket_vote_plus (hf_bucket_vote_plus),
+      .bucket_vote_minus(hf_bucket_vote_minus),
+      .bucket_lights    (hf_bucket_light_index),
+      .sum_plain        (hf_sum_plain),
+      .overflow_plain   (hf_overflow_plain),
+      .sum_grow         (hf_sum_grow),
+      .overflow_grow    (hf_overflow_grow),
+      .sum_fresh        (hf_sum_fresh),
+      .minus_plain      (hf_minus_plain),
+      .minus_charge     (hf_minus_charge),
+      .evict_plain      (hf_evict_plain),
+      .evict_grow       (hf_evict_grow),
+      .evict_charge     (hf_evict_charge),
+      .evict_fresh      (hf_evict_fresh),
+      .min_plain        (hf_min_plain),
+      .min_grow         (hf_min_grow),
+      .min_fresh        (hf_min_fresh),
+      .lower_flag_plain (hf_lower_flag_plain),
+      .lower_flag_except(hf_lower_flag_except),
+      .shared           (hf_shared),
+      .same_key         (hf_same_key)
   );
 
   // ---------------------------------------------------------------------------
@@ -423,54 +435,57 @@ module sre_heavy (
   wire                hd_flag_next;
   wire [  LIDX_W-1:0] hd_light_index_next;
 
-  sre_heavy_decide u_decide (
-      .hd_valid             (hd_valid_reg),
-      .hd_query             (hd_query_reg),
-      .hd_key               (hd_key_reg),
-      .hd_increment         (hd_increment_reg),
-      .hd_light_index       (hd_light_index_reg),
-      .hd_bucket_valid      (hd_bucket_valid_reg),
-      .hd_bucket_match      (hd_bucket_match_reg),
-      .hd_bucket_flag       (hd_bucket_flag_reg),
-      .hd_bucket_key        (hd_bucket_key_reg),
-      .hd_bucket_vote_plus  (hd_bucket_vote_plus_reg),
-      .hd_bucket_vote_minus (hd_bucket_vote_minus_reg),
-      .hd_bucket_light_index(hd_bucket_light_index_reg),
-      .hd_sum_plain         (hd_sum_plain_reg),
-      .hd_overflow_plain    (hd_overflow_plain_reg),
-      .hd_sum_grow          (hd_sum_grow_reg),
-      .hd_overflow_grow     (hd_overflow_grow_reg),
-      .hd_sum_fresh         (hd_sum_fresh_reg),
-      .hd_minus_plain       (hd_minus_plain_reg),
-      .hd_minus_charge      (hd_minus_charge_reg),
-      .hd_evict_plain       (hd_evict_plain_reg),
-      .hd_evict_grow        (hd_evict_grow_reg),
-      .hd_evict_charge      (hd_evict_charge_reg),
-      .hd_evict_fresh       (hd_evict_fresh_reg),
-      .hd_min_plain         (hd_min_plain_reg),
-      .hd_min_grow          (hd_min_grow_reg),
-      .hd_min_fresh         (hd_min_fresh_reg),
-      .hd_lower_flag_plain  (hd_lower_flag_plain_reg),
-      .hd_lower_flag_except (hd_lower_flag_except_reg),
-      .hd_shared            (hd_shared_reg),
-      .hd_same_key          (hd_same_key_reg),
-      .hw_table             (hw_table_reg),
-      .hw_grow              (hw_grow_reg),
-      .hw_fresh             (hw_fresh_reg),
-      .hw_charge            (hw_charge_reg),
-      .hw_word              (hw_word_reg),
-      .table_next           (hd_table_next),
-      .grow_next            (hd_grow_next),
-      .fresh_next           (hd_fresh_next),
-      .charge_next          (hd_charge_next),
-      .word_next            (hd_word_next),
-      .update_next          (hd_update_next),
-      .evict_next           (hd_evict_next),
-      .overflow_next        (hd_overflow_next),
-      .found_next           (hd_found_next),
-      .vote_plus_next       (hd_vote_plus_next),
-      .flag_next            (hd_flag_next),
-      .light_index_next     (hd_light_index_next)
+  sre_heavy_decide #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_decide (
+      .hd_valid            (hd_valid_reg),
+      .hd_query            (hd_query_reg),
+      .hd_key              (hd_key_reg),
+      .hd_increment        (hd_increment_reg),
+      .hd_light_index      (hd_light_index_reg),
+      .hd_bucket_valid     (hd_bucket_valid_reg),
+      .hd_bucket_match     (hd_bucket_match_reg),
+      .hd_bucket_flag      (hd_bucket_flag_reg),
+      .hd_bucket_key       (hd_bucket_key_reg),
+      .hd_bucket_vote_plus (hd_bucket_vote_plus_reg),
+      .hd_bucket_vote_minus(hd_bucket_vote_minus_reg),
+      .hd_bucket_lights    (hd_bucket_light_index_reg),
+      .hd_sum_plain        (hd_sum_plain_reg),
+      .hd_overflow_plain   (hd_overflow_plain_reg),
+      .hd_sum_grow         (hd_sum_grow_reg),
+      .hd_overflow_grow    (hd_overflow_grow_reg),
+      .hd_sum_fresh        (hd_sum_fresh_reg),
+      .hd_minus_plain      (hd_minus_plain_reg),
+      .hd_minus_charge     (hd_minus_charge_reg),
+      .hd_evict_plain      (hd_evict_plain_reg),
+      .hd_evict_grow       (hd_evict_grow_reg),
+      .hd_evict_charge     (hd_evict_charge_reg),
+      .hd_evict_fresh      (hd_evict_fresh_reg),
+      .hd_min_plain        (hd_min_plain_reg),
+      .hd_min_grow         (hd_min_grow_reg),
+      .hd_min_fresh        (hd_min_fresh_reg),
+      .hd_lower_flag_plain (hd_lower_flag_plain_reg),
+      .hd_lower_flag_except(hd_lower_flag_except_reg),
+      .hd_shared           (hd_shared_reg),
+      .hd_same_key         (hd_same_key_reg),
+      .hw_table            (hw_table_reg),
+      .hw_grow             (hw_grow_reg),
+      .hw_fresh            (hw_fresh_reg),
+      .hw_charge           (hw_charge_reg),
+      .hw_word             (hw_word_reg),
+      .table_next          (hd_table_next),
+      .grow_next           (hd_grow_next),
+      .fresh_next          (hd_fresh_next),
+      .charge_next         (hd_charge_next),
+      .word_next           (hd_word_next),
+      .update_next         (hd_update_next),
+      .evict_next          (hd_evict_next),
+      .overflow_next       (hd_overflow_next),
+      .found_next          (hd_found_next),
+      .vote_plus_next      (hd_vote_plus_next),
+      .flag_next           (hd_flag_next),
+      .light_index_next    (hd_light_index_next)
   );
 
   // ---------------------------------------------------------------------------

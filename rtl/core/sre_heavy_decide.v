@@ -6,65 +6,73 @@
 // Only selection sits between the HW-stage outcome of the op ahead and the
 // outcome of this op. Every sum and compare arrives precomputed from HF, once
 // for the bucket as read and once for each way the op ahead may change it.
-module sre_heavy_decide (
-    input wire                                                          hd_valid,
-    input wire                                                          hd_query,
-    input wire [                                        `SRE_KEY_W-1:0] hd_key,
-    input wire [                                        `SRE_INC_W-1:0] hd_increment,
-    input wire [                  `SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] hd_light_index,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_bucket_valid,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_bucket_match,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_bucket_flag,
-    input wire [                      `SRE_HEAVY_TABLES*`SRE_KEY_W-1:0] hd_bucket_key,
-    input wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_bucket_vote_plus,
-    input wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_bucket_vote_minus,
-    input wire [`SRE_HEAVY_TABLES*`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] hd_bucket_light_index,
-    input wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_sum_plain,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_overflow_plain,
-    input wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_sum_grow,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_overflow_grow,
-    input wire [                                          `SRE_INC_W:0] hd_sum_fresh,
-    input wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_minus_plain,
-    input wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_minus_charge,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_evict_plain,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_evict_grow,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_evict_charge,
-    input wire                                                          hd_evict_fresh,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_min_plain,
-    input wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] hd_min_grow,
-    input wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] hd_min_fresh,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_lower_flag_plain,
-    input wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] hd_lower_flag_except,
-    input wire [                                 `SRE_HEAVY_TABLES-1:0] hd_shared,
-    input wire                                                          hd_same_key,
+module sre_heavy_decide #(
+    parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
+    input wire                                                        hd_valid,
+    input wire                                                        hd_query,
+    input wire [                                      `SRE_KEY_W-1:0] hd_key,
+    input wire [                                      `SRE_INC_W-1:0] hd_increment,
+    input wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] hd_light_index,
+    input wire [                                    HEAVY_TABLES-1:0] hd_bucket_valid,
+    input wire [                                    HEAVY_TABLES-1:0] hd_bucket_match,
+    input wire [                                    HEAVY_TABLES-1:0] hd_bucket_flag,
+    input wire [                         HEAVY_TABLES*`SRE_KEY_W-1:0] hd_bucket_key,
+    input wire [                        HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_bucket_vote_plus,
+    input wire [                        HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_bucket_vote_minus,
+    input wire [                        HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_sum_plain,
+    input wire [                                    HEAVY_TABLES-1:0] hd_overflow_plain,
+    input wire [                        HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_sum_grow,
+    input wire [                                    HEAVY_TABLES-1:0] hd_overflow_grow,
+    input wire [                                        `SRE_INC_W:0] hd_sum_fresh,
+    input wire [                        HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_minus_plain,
+    input wire [                        HEAVY_TABLES*`SRE_VOTE_W-1:0] hd_minus_charge,
+    input wire [                                    HEAVY_TABLES-1:0] hd_evict_plain,
+    input wire [                                    HEAVY_TABLES-1:0] hd_evict_grow,
+    input wire [                                    HEAVY_TABLES-1:0] hd_evict_charge,
+    input wire                                                        hd_evict_fresh,
+    input wire [                                    HEAVY_TABLES-1:0] hd_min_plain,
+    input wire [                       HEAVY_TABLES*HEAVY_TABLES-1:0] hd_min_grow,
+    input wire [                       HEAVY_TABLES*HEAVY_TABLES-1:0] hd_min_fresh,
+    input wire [                                    HEAVY_TABLES-1:0] hd_lower_flag_plain,
+    input wire [                       HEAVY_TABLES*HEAVY_TABLES-1:0] hd_lower_flag_except,
+    input wire [                                    HEAVY_TABLES-1:0] hd_shared,
+    input wire                                                        hd_same_key,
 
-    input wire [`SRE_HEAVY_TABLES-1:0] hw_table,
-    input wire                         hw_grow,
-    input wire                         hw_fresh,
-    input wire                         hw_charge,
-    input wire [    `SRE_BUCKET_W-1:0] hw_word,
+    // light indices of each bucket
+    input wire [HEAVY_TABLES*`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] hd_bucket_lights,
 
-    output wire [               `SRE_HEAVY_TABLES-1:0] table_next,
-    output wire                                        grow_next,
-    output wire                                        fresh_next,
-    output wire                                        charge_next,
-    output wire [                   `SRE_BUCKET_W-1:0] word_next,
-    output wire                                        update_next,
-    output wire                                        evict_next,
-    output wire                                        overflow_next,
-    output wire                                        found_next,
-    output wire [                     `SRE_VOTE_W-1:0] vote_plus_next,
-    output wire                                        flag_next,
-    output wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] light_index_next
+    input wire [ HEAVY_TABLES-1:0] hw_table,
+    input wire                     hw_grow,
+    input wire                     hw_fresh,
+    input wire                     hw_charge,
+    input wire [`SRE_BUCKET_W-1:0] hw_word,
+
+    output wire [                                    HEAVY_TABLES-1:0] table_next,
+    output wire                                                        grow_next,
+    output wire                                                        fresh_next,
+    output wire                                                        charge_next,
+    output wire [                                   `SRE_BUCKET_W-1:0] word_next,
+    output wire                                                        update_next,
+    output wire                                                        evict_next,
+    output wire                                                        overflow_next,
+    output wire                                                        found_next,
+    output wire [                                     `SRE_VOTE_W-1:0] vote_plus_next,
+    output wire                                                        flag_next,
+    output wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] light_index_next
 );
 
-  localparam TABLES = `SRE_HEAVY_TABLES;
+  localparam TABLES = HEAVY_TABLES;
   localparam KEY_W = `SRE_KEY_W;
   localparam VOTE_W = `SRE_VOTE_W;
   localparam INC_W = `SRE_INC_W;
   localparam BUCKET_W = `SRE_BUCKET_W;
-  localparam LIDX_W = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W;
-  localparam RESERVED_W = BUCKET_W - `SRE_BKT_LIDX0_LSB - LIDX_W;
+  localparam ROWS = `SRE_LIGHT_ROWS;
+  localparam LIGHT_IDX_W = `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
+  localparam LIDX_W = ROWS * LIGHT_IDX_W;
+  localparam FIELD_W = `SRE_BKT_LIDX1_LSB - `SRE_BKT_LIDX0_LSB;
+  localparam UPPER_W = BUCKET_W - `SRE_BKT_LIDX0_LSB;
 
   // ---------------------------------------------------------------------------
   // Bypass select per bucket
@@ -87,10 +95,11 @@ module sre_heavy_decide (
   wire [TABLES*VOTE_W-1:0] grown_vote_plus;
   wire [TABLES*VOTE_W-1:0] charged_vote_minus;
 
-  // valid and reserved bits of a written word are constant
+  // valid, reserved and index padding bits of a written word are constant
   wire                     unused_word_bits;
+  wire [       LIDX_W-1:0] hw_light_index;
 
-  assign unused_word_bits = ^{hw_word[BUCKET_W-1-:RESERVED_W], hw_word[`SRE_BKT_VALID_BIT]};
+  assign unused_word_bits = ^{hw_word[BUCKET_W-1:`SRE_BKT_LIDX0_LSB], hw_word[`SRE_BKT_VALID_BIT]};
 
   assign touch            = hd_shared & hw_table;
   assign touch_grow       = touch & {TABLES{hw_grow}};
@@ -98,7 +107,13 @@ module sre_heavy_decide (
   assign touch_charge     = touch & {TABLES{hw_charge}};
 
   genvar table_index;
+  genvar row;
   generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_hw_light_index
+      assign hw_light_index[row*LIGHT_IDX_W+:LIGHT_IDX_W] =
+          hw_word[`SRE_BKT_LIDX0_LSB+row*FIELD_W+:LIGHT_IDX_W];
+    end
+
     for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_bucket
       localparam K = table_index * KEY_W;
       localparam V = table_index * VOTE_W;
@@ -122,7 +137,7 @@ module sre_heavy_decide (
       assign current_flag[table_index] = touch[table_index] ?
           hw_word[`SRE_BKT_FLAG_BIT] : hd_bucket_flag[table_index];
       assign current_light_index[L+:LIDX_W] = touch[table_index] ?
-          hw_word[`SRE_BKT_LIDX0_LSB+:LIDX_W] : hd_bucket_light_index[L+:LIDX_W];
+          hw_light_index : hd_bucket_lights[L+:LIDX_W];
 
       assign grown_vote_plus[V+:VOTE_W] = touch_grow[table_index] ? hd_sum_grow[V+:VOTE_W] :
           touch_fresh[table_index] ? {{(VOTE_W - INC_W - 1) {1'b0}}, hd_sum_fresh} :
@@ -255,15 +270,28 @@ module sre_heavy_decide (
   // ---------------------------------------------------------------------------
   // New bucket word
   // ---------------------------------------------------------------------------
-  wire fresh;
-  wire grow;
-  wire charge;
-  wire install_flag;
+  wire                  fresh;
+  wire                  grow;
+  wire                  charge;
+  wire                  install_flag;
+  wire    [ LIDX_W-1:0] light_index_written;
+  reg     [UPPER_W-1:0] index_fields;
+
+  integer               field;
 
   assign fresh = !any_match && (any_empty || evicts);
   assign grow = any_match && !overflows;
   assign charge = rule_charge && !evicts;
   assign install_flag = |(lowest_empty & lower_flag);
+  assign light_index_written = fresh ? hd_light_index : target_light_index;
+
+  // Each light index sits zero-extended in its 16-bit field
+  always @(*) begin
+    index_fields = {UPPER_W{1'b0}};
+    for (field = 0; field < ROWS; field = field + 1) begin
+      index_fields[field*FIELD_W+:LIGHT_IDX_W] = light_index_written[field*LIGHT_IDX_W+:LIGHT_IDX_W];
+    end
+  end
 
   assign word_next[`SRE_BKT_KEY_LSB+:KEY_W] = fresh ? hd_key : target_key;
   assign word_next[`SRE_BKT_VPLUS_LSB+:VOTE_W] = fresh ? {{(VOTE_W - INC_W) {1'b0}}, hd_increment} :
@@ -272,8 +300,7 @@ module sre_heavy_decide (
       charge ? target_charged : target_vote_minus;
   assign word_next[`SRE_BKT_FLAG_BIT] = fresh ? (evicts || install_flag) : (overflows || target_flag);
   assign word_next[`SRE_BKT_VALID_BIT] = 1'b1;
-  assign word_next[`SRE_BKT_LIDX0_LSB+:LIDX_W] = fresh ? hd_light_index : target_light_index;
-  assign word_next[BUCKET_W-1-:RESERVED_W] = {RESERVED_W{1'b0}};
+  assign word_next[BUCKET_W-1:`SRE_BKT_LIDX0_LSB] = index_fields;
 
   // ---------------------------------------------------------------------------
   // Outcome

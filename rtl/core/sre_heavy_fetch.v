@@ -3,63 +3,72 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_heavy_fetch (
-    input wire                                          hf_bank,
-    input wire [                        `SRE_KEY_W-1:0] hf_key,
-    input wire [                     `SRE_LAMBDA_W-1:0] hf_lambda_log2,
-    input wire [                        `SRE_INC_W-1:0] hf_increment,
-    input wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hf_heavy_index,
-    input wire [                 `SRE_HEAVY_TABLES-1:0] hf_hit_pending,
-    input wire [                 `SRE_HEAVY_TABLES-1:0] hf_hit_recent,
-    input wire [                 `SRE_HEAVY_TABLES-1:0] hf_hit_oldest,
-    input wire [   `SRE_HEAVY_TABLES*`SRE_BUCKET_W-1:0] ram_rd_data,
+module sre_heavy_fetch #(
+    parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
+    input wire                                                  hf_bank,
+    input wire [                                `SRE_KEY_W-1:0] hf_key,
+    input wire [                             `SRE_LAMBDA_W-1:0] hf_lambda_log2,
+    input wire [                                `SRE_INC_W-1:0] hf_increment,
+    input wire [HEAVY_TABLES*`SRE_HEAVY_IDX_W(HEAVY_DEPTH)-1:0] hf_heavy_index,
+    input wire [                              HEAVY_TABLES-1:0] hf_hit_pending,
+    input wire [                              HEAVY_TABLES-1:0] hf_hit_recent,
+    input wire [                              HEAVY_TABLES-1:0] hf_hit_oldest,
+    input wire [                HEAVY_TABLES*`SRE_BUCKET_W-1:0] ram_rd_data,
 
-    input wire [`SRE_HEAVY_TABLES-1:0] hw_table,
-    input wire [    `SRE_BUCKET_W-1:0] hw_word,
-    input wire [    `SRE_BUCKET_W-1:0] win1_word,
-    input wire [    `SRE_BUCKET_W-1:0] win2_word,
+    input wire [ HEAVY_TABLES-1:0] hw_table,
+    input wire [`SRE_BUCKET_W-1:0] hw_word,
+    input wire [`SRE_BUCKET_W-1:0] win1_word,
+    input wire [`SRE_BUCKET_W-1:0] win2_word,
 
-    input wire                                          hd_valid,
-    input wire                                          hd_query,
-    input wire                                          hd_bank,
-    input wire [                        `SRE_KEY_W-1:0] hd_key,
-    input wire [                        `SRE_INC_W-1:0] hd_increment,
-    input wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hd_heavy_index,
+    input wire                                                  hd_valid,
+    input wire                                                  hd_query,
+    input wire                                                  hd_bank,
+    input wire [                                `SRE_KEY_W-1:0] hd_key,
+    input wire [                                `SRE_INC_W-1:0] hd_increment,
+    input wire [HEAVY_TABLES*`SRE_HEAVY_IDX_W(HEAVY_DEPTH)-1:0] hd_heavy_index,
 
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] bucket_valid,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] bucket_match,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] bucket_flag,
-    output wire [                      `SRE_HEAVY_TABLES*`SRE_KEY_W-1:0] bucket_key,
-    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] bucket_vote_plus,
-    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] bucket_vote_minus,
-    output wire [`SRE_HEAVY_TABLES*`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] bucket_light_index,
-    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] sum_plain,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] overflow_plain,
-    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] sum_grow,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] overflow_grow,
-    output wire [                                          `SRE_INC_W:0] sum_fresh,
-    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] minus_plain,
-    output wire [                     `SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] minus_charge,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] evict_plain,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] evict_grow,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] evict_charge,
-    output wire                                                          evict_fresh,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] min_plain,
-    output wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] min_grow,
-    output wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] min_fresh,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] lower_flag_plain,
-    output wire [               `SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] lower_flag_except,
-    output wire [                                 `SRE_HEAVY_TABLES-1:0] shared,
-    output wire                                                          same_key
+    output wire [             HEAVY_TABLES-1:0] bucket_valid,
+    output wire [             HEAVY_TABLES-1:0] bucket_match,
+    output wire [             HEAVY_TABLES-1:0] bucket_flag,
+    output wire [  HEAVY_TABLES*`SRE_KEY_W-1:0] bucket_key,
+    output wire [ HEAVY_TABLES*`SRE_VOTE_W-1:0] bucket_vote_plus,
+    output wire [ HEAVY_TABLES*`SRE_VOTE_W-1:0] bucket_vote_minus,
+    output wire [ HEAVY_TABLES*`SRE_VOTE_W-1:0] sum_plain,
+    output wire [             HEAVY_TABLES-1:0] overflow_plain,
+    output wire [ HEAVY_TABLES*`SRE_VOTE_W-1:0] sum_grow,
+    output wire [             HEAVY_TABLES-1:0] overflow_grow,
+    output wire [                 `SRE_INC_W:0] sum_fresh,
+    output wire [ HEAVY_TABLES*`SRE_VOTE_W-1:0] minus_plain,
+    output wire [ HEAVY_TABLES*`SRE_VOTE_W-1:0] minus_charge,
+    output wire [             HEAVY_TABLES-1:0] evict_plain,
+    output wire [             HEAVY_TABLES-1:0] evict_grow,
+    output wire [             HEAVY_TABLES-1:0] evict_charge,
+    output wire                                 evict_fresh,
+    output wire [             HEAVY_TABLES-1:0] min_plain,
+    output wire [HEAVY_TABLES*HEAVY_TABLES-1:0] min_grow,
+    output wire [HEAVY_TABLES*HEAVY_TABLES-1:0] min_fresh,
+    output wire [             HEAVY_TABLES-1:0] lower_flag_plain,
+    output wire [HEAVY_TABLES*HEAVY_TABLES-1:0] lower_flag_except,
+    output wire [             HEAVY_TABLES-1:0] shared,
+    output wire                                 same_key,
+
+    // light indices of each bucket
+    output wire [HEAVY_TABLES*`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] bucket_lights
 );
 
-  localparam TABLES = `SRE_HEAVY_TABLES;
-  localparam IDX_W = `SRE_HEAVY_IDX_W;
+  localparam TABLES = HEAVY_TABLES;
+  localparam IDX_W = `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
   localparam KEY_W = `SRE_KEY_W;
   localparam VOTE_W = `SRE_VOTE_W;
   localparam INC_W = `SRE_INC_W;
   localparam BUCKET_W = `SRE_BUCKET_W;
-  localparam LIDX_W = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W;
+  localparam ROWS = `SRE_LIGHT_ROWS;
+  localparam LIGHT_IDX_W = `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
+  localparam LIDX_W = ROWS * LIGHT_IDX_W;
+  localparam FIELD_W = `SRE_BKT_LIDX1_LSB - `SRE_BKT_LIDX0_LSB;
   localparam MARGIN_W = `SRE_THRESH_W + 4;
 
   // ---------------------------------------------------------------------------
@@ -76,6 +85,7 @@ module sre_heavy_fetch (
   // Bucket fields and tests
   // ---------------------------------------------------------------------------
   genvar table_index;
+  genvar row;
   generate
     for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_bucket
       wire [BUCKET_W-1:0] word;
@@ -91,12 +101,16 @@ module sre_heavy_fetch (
       assign bucket_key[table_index*KEY_W+:KEY_W] = word[`SRE_BKT_KEY_LSB+:KEY_W];
       assign bucket_vote_plus[table_index*VOTE_W+:VOTE_W] = word[`SRE_BKT_VPLUS_LSB+:VOTE_W];
       assign bucket_vote_minus[table_index*VOTE_W+:VOTE_W] = word[`SRE_BKT_VMINUS_LSB+:VOTE_W];
-      assign bucket_light_index[table_index*LIDX_W+:LIDX_W] = word[`SRE_BKT_LIDX0_LSB+:LIDX_W];
+      for (row = 0; row < ROWS; row = row + 1) begin : g_light_index
+        assign bucket_lights[table_index*LIDX_W+row*LIGHT_IDX_W+:LIGHT_IDX_W] =
+            word[`SRE_BKT_LIDX0_LSB+row*FIELD_W+:LIGHT_IDX_W];
+      end
+
       assign bucket_match[table_index] = word[`SRE_BKT_VALID_BIT] &&
           (word[`SRE_BKT_KEY_LSB+:KEY_W] == hf_key);
 
-      // reserved bits are written as zero
-      assign unused_reserved_bits = ^word[BUCKET_W-1:`SRE_BKT_LIDX0_LSB+LIDX_W];
+      // reserved bits and the index padding are written as zero
+      assign unused_reserved_bits = ^word[BUCKET_W-1:`SRE_BKT_LIDX0_LSB];
 
       sre_heavy_tests u_tests (
           .vote_plus     (word[`SRE_BKT_VPLUS_LSB+:VOTE_W]),
@@ -118,9 +132,11 @@ module sre_heavy_fetch (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Order of the four buckets
+  // Order of the buckets
   // ---------------------------------------------------------------------------
-  sre_heavy_order u_order (
+  sre_heavy_order #(
+      .HEAVY_TABLES(HEAVY_TABLES)
+  ) u_order (
       .vote_plus     (bucket_vote_plus),
       .lead_increment(hd_increment),
       .min_plain     (min_plain),
@@ -133,7 +149,7 @@ module sre_heavy_fetch (
   // ---------------------------------------------------------------------------
   // An install into sub-table e is flagged when a bucket below e is flagged.
   // The except form leaves out bucket s, so the decision can put in the flag
-  // that the op ahead wrote there, at [4s + e].
+  // that the op ahead wrote there, at [T s + e].
   reg     [       TABLES-1:0] lower_plain;
   reg     [TABLES*TABLES-1:0] lower_except;
 

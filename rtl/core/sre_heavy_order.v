@@ -1,22 +1,24 @@
 // =============================================================================
-// sre_heavy_order.v : smallest vote+ of four buckets per scenario
+// sre_heavy_order.v : smallest vote+ of the buckets per scenario
 // =============================================================================
 `include "sre_defs.vh"
 
 // The smallest vote+ wins and ties go to the lower sub-table. Besides the
 // plain order, one result is given for each sub-table t that the op one stage
 // ahead may have grown by its increment (grow) or filled with its own key
-// (fresh), at [4t +: 4].
-module sre_heavy_order (
-    input wire [`SRE_HEAVY_TABLES*`SRE_VOTE_W-1:0] vote_plus,
-    input wire [                   `SRE_INC_W-1:0] lead_increment,
+// (fresh), at [T t +: T] for T sub-tables.
+module sre_heavy_order #(
+    parameter HEAVY_TABLES = `SRE_HEAVY_TABLES
+) (
+    input wire [HEAVY_TABLES*`SRE_VOTE_W-1:0] vote_plus,
+    input wire [              `SRE_INC_W-1:0] lead_increment,
 
-    output reg [                  `SRE_HEAVY_TABLES-1:0] min_plain,
-    output reg [`SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] min_grow,
-    output reg [`SRE_HEAVY_TABLES*`SRE_HEAVY_TABLES-1:0] min_fresh
+    output reg [             HEAVY_TABLES-1:0] min_plain,
+    output reg [HEAVY_TABLES*HEAVY_TABLES-1:0] min_grow,
+    output reg [HEAVY_TABLES*HEAVY_TABLES-1:0] min_fresh
 );
 
-  localparam TABLES = `SRE_HEAVY_TABLES;
+  localparam TABLES = HEAVY_TABLES;
   localparam VOTE_W = `SRE_VOTE_W;
   localparam INC_W = `SRE_INC_W;
   localparam DIFF_W = VOTE_W + 2;
@@ -24,7 +26,7 @@ module sre_heavy_order (
   // ---------------------------------------------------------------------------
   // Pairwise compares
   // ---------------------------------------------------------------------------
-  // lower_wins[4i + j] for i < j, and grow_wins / fresh_wins[4t + j] for the
+  // lower_wins[T i + j] for i < j, and grow_wins / fresh_wins[T t + j] for the
   // changed bucket t against bucket j, each one subtraction on one carry chain
   wire [TABLES*TABLES-1:0] lower_wins;
   wire [TABLES*TABLES-1:0] grow_wins;

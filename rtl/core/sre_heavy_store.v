@@ -3,34 +3,39 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_heavy_store (
+module sre_heavy_store #(
+    parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
     input wire clk,
     input wire rst_n,
 
-    input  wire                                          pipe_rd_en,
-    input  wire                                          pipe_rd_bank,
-    input  wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] pipe_rd_index,
-    input  wire                                          pipe_data_bank,
-    output wire [   `SRE_HEAVY_TABLES*`SRE_BUCKET_W-1:0] pipe_rd_data,
+    input  wire                                                  pipe_rd_en,
+    input  wire                                                  pipe_rd_bank,
+    input  wire [HEAVY_TABLES*`SRE_HEAVY_IDX_W(HEAVY_DEPTH)-1:0] pipe_rd_index,
+    input  wire                                                  pipe_data_bank,
+    output wire [                HEAVY_TABLES*`SRE_BUCKET_W-1:0] pipe_rd_data,
 
-    input wire [                 `SRE_HEAVY_TABLES-1:0] pipe_wr_table,
-    input wire                                          pipe_wr_bank,
-    input wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] pipe_wr_index,
-    input wire [                     `SRE_BUCKET_W-1:0] pipe_wr_data,
+    input wire [                              HEAVY_TABLES-1:0] pipe_wr_table,
+    input wire                                                  pipe_wr_bank,
+    input wire [HEAVY_TABLES*`SRE_HEAVY_IDX_W(HEAVY_DEPTH)-1:0] pipe_wr_index,
+    input wire [                             `SRE_BUCKET_W-1:0] pipe_wr_data,
 
-    input  wire                                       maint_bank,
-    input  wire                                       maint_all_banks,
-    input  wire                                       maint_heavy_rd_en,
-    input  wire [              `SRE_MAINT_ADDR_W-1:0] maint_rd_addr,
-    input  wire                                       maint_heavy_wr_en,
-    input  wire [              `SRE_MAINT_ADDR_W-1:0] maint_wr_addr,
-    output wire [`SRE_HEAVY_TABLES*`SRE_BUCKET_W-1:0] heavy_maint_rd_data
+    input  wire                                         maint_bank,
+    input  wire                                         maint_all_banks,
+    input  wire                                         maint_heavy_rd_en,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_rd_addr,
+    input  wire                                         maint_heavy_wr_en,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_wr_addr,
+    output wire [       HEAVY_TABLES*`SRE_BUCKET_W-1:0] heavy_maint_rd_data
 );
 
   localparam BANKS = `SRE_BANKS;
-  localparam TABLES = `SRE_HEAVY_TABLES;
-  localparam IDX_W = `SRE_HEAVY_IDX_W;
-  localparam DEPTH = `SRE_HEAVY_DEPTH;
+  localparam TABLES = HEAVY_TABLES;
+  localparam IDX_W = `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
+  localparam DEPTH = HEAVY_DEPTH;
+  localparam MAINT_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
   localparam BUCKET_W = `SRE_BUCKET_W;
   localparam SET_W = TABLES * BUCKET_W;
 
@@ -74,11 +79,14 @@ module sre_heavy_store (
     maint_wr_addr_reg <= maint_wr_addr[IDX_W-1:0];
   end
 
-  // Heavy accesses only use the low 2,048 maintenance addresses
-  wire unused_maint_addr_bits;
+  // Heavy accesses only use the low HEAVY_DEPTH maintenance addresses
+  generate
+    if (MAINT_W > IDX_W) begin : g_maint_high
+      wire unused_maint_addr_bits;
 
-  assign unused_maint_addr_bits = ^{maint_rd_addr[`SRE_MAINT_ADDR_W-1:IDX_W],
-                                    maint_wr_addr[`SRE_MAINT_ADDR_W-1:IDX_W]};
+      assign unused_maint_addr_bits = ^{maint_rd_addr[MAINT_W-1:IDX_W], maint_wr_addr[MAINT_W-1:IDX_W]};
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Sub-table RAMs

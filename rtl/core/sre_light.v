@@ -4,33 +4,32 @@
 `include "sre_defs.vh"
 
 module sre_light #(
-    parameter DEPTH  = `SRE_LIGHT_DEPTH,
-    parameter ADDR_W = $clog2(DEPTH)
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
 ) (
     input wire clk,
     input wire rst_n,
 
     // light operation from the heavy part
-    input wire                                        lop_valid,
-    input wire                                        lop_query,
-    input wire                                        lop_update,
-    input wire                                        lop_bank,
-    input wire                                        lop_count_mode,
-    input wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] lop_index,
-    input wire [                     `SRE_VOTE_W-1:0] lop_units,
-    input wire [                    `SRE_ROUND_W-1:0] lop_rounding,
-    input wire [                      `SRE_TAG_W-1:0] lop_tag,
-    input wire                                        lop_found,
-    input wire                                        lop_flag,
-    input wire [                     `SRE_VOTE_W-1:0] lop_vote_plus,
+    input wire                                                        lop_valid,
+    input wire                                                        lop_query,
+    input wire                                                        lop_update,
+    input wire                                                        lop_bank,
+    input wire                                                        lop_count_mode,
+    input wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] lop_index,
+    input wire [                                     `SRE_VOTE_W-1:0] lop_units,
+    input wire [                                    `SRE_ROUND_W-1:0] lop_rounding,
+    input wire [                                      `SRE_TAG_W-1:0] lop_tag,
+    input wire                                                        lop_found,
+    input wire                                                        lop_flag,
+    input wire [                                     `SRE_VOTE_W-1:0] lop_vote_plus,
 
     // maintenance channel
     input  wire                                         maint_bank,
     input  wire                                         maint_all_banks,
     input  wire                                         maint_light_rd_en,
-    input  wire [                `SRE_MAINT_ADDR_W-1:0] maint_rd_addr,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_rd_addr,
     input  wire                                         maint_light_wr_en,
-    input  wire [                `SRE_MAINT_ADDR_W-1:0] maint_wr_addr,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_wr_addr,
     output wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_WORD_W-1:0] light_maint_rd_data,
 
     // tallies
@@ -53,7 +52,8 @@ module sre_light #(
 );
 
   localparam ROWS = `SRE_LIGHT_ROWS;
-  localparam IDX_W = `SRE_LIGHT_IDX_W;
+  localparam IDX_W = `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
+  localparam ADDR_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
   localparam COUNTER_W = `SRE_LIGHT_MIN_W;
   localparam UNITS_W = `SRE_VOTE_W;
   localparam TALLY_W = `SRE_TALLY_W;
@@ -113,8 +113,7 @@ module sre_light #(
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       sre_light_row #(
-          .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .LIGHT_COUNTERS(LIGHT_COUNTERS)
       ) u_row (
           .clk          (clk),
           .rst_n        (rst_n),

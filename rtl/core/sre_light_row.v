@@ -4,32 +4,33 @@
 `include "sre_defs.vh"
 
 module sre_light_row #(
-    parameter DEPTH  = `SRE_LIGHT_DEPTH,
-    parameter ADDR_W = $clog2(DEPTH)
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
 ) (
     input wire clk,
     input wire rst_n,
 
     // operation at LR
-    input wire                        op_read,
-    input wire                        op_write,
-    input wire                        op_bank,
-    input wire                        op_count_mode,
-    input wire [`SRE_LIGHT_IDX_W-1:0] op_index,
-    input wire [`SRE_LIGHT_MIN_W-1:0] op_units,
+    input wire                                        op_read,
+    input wire                                        op_write,
+    input wire                                        op_bank,
+    input wire                                        op_count_mode,
+    input wire [`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] op_index,
+    input wire [                `SRE_LIGHT_MIN_W-1:0] op_units,
 
     // registered maintenance requests
-    input  wire                         maint_rd_en,
-    input  wire                         maint_rd_bank,
-    input  wire [           ADDR_W-1:0] maint_rd_addr,
-    input  wire [       `SRE_BANKS-1:0] maint_wr_en,
-    input  wire [           ADDR_W-1:0] maint_wr_addr,
-    output wire [`SRE_LIGHT_WORD_W-1:0] maint_rd_data,
+    input  wire                                         maint_rd_en,
+    input  wire                                         maint_rd_bank,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_rd_addr,
+    input  wire [                       `SRE_BANKS-1:0] maint_wr_en,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_wr_addr,
+    output wire [                `SRE_LIGHT_WORD_W-1:0] maint_rd_data,
 
     // counter before the update, at LW
     output wire [`SRE_LIGHT_MIN_W-1:0] old_counter
 );
 
+  localparam DEPTH = `SRE_LIGHT_DEPTH(LIGHT_COUNTERS);
+  localparam ADDR_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
   localparam WORD_W = `SRE_LIGHT_WORD_W;
   localparam COUNTER_W = `SRE_LIGHT_MIN_W;
   localparam LANE_W = 3;

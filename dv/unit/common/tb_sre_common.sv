@@ -9,7 +9,7 @@ module tb_sre_common;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int MIN_TRANSFERS = 8000;
   localparam int STREAMS = 4;
-  localparam int RAMS = 4;
+  localparam int RAMS = 5;
 
   // Valid and ready percentages of each traffic phase
   localparam int PHASES = 8;
@@ -119,7 +119,7 @@ module tb_sre_common;
   );
 
   tb_sre_ram_harness #(
-      .DEPTH(`SRE_LIGHT_DEPTH),
+      .DEPTH(`SRE_LIGHT_DEPTH(`SRE_LIGHT_COUNTERS)),
       .WIDTH(`SRE_LIGHT_WORD_W),
       .SEED (23)
   ) u_ram_light (
@@ -140,6 +140,19 @@ module tb_sre_common;
       .reads_checked(reads_checked[3]),
       .rows_missed  (rows_missed[3]),
       .quick_reads  (quick_reads[3])
+  );
+
+  // a reduced heavy sub-table, tiled but shallower than one tile
+  tb_sre_ram_harness #(
+      .DEPTH(32),
+      .WIDTH(`SRE_BUCKET_W),
+      .SEED (25)
+  ) u_ram_heavy_short (
+      .clk          (clk),
+      .done         (ram_done[4]),
+      .reads_checked(reads_checked[4]),
+      .rows_missed  (rows_missed[4]),
+      .quick_reads  (quick_reads[4])
   );
 
   // ---------------------------------------------------------------------------

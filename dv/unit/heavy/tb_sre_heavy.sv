@@ -3,10 +3,19 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module tb_sre_heavy;
+module tb_sre_heavy #(
+    parameter int HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter int HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter int LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+);
 
-  localparam int TABLES = `SRE_HEAVY_TABLES;
-  localparam int DEPTH = `SRE_HEAVY_DEPTH;
+  localparam int TABLES = HEAVY_TABLES;
+  localparam int DEPTH = HEAVY_DEPTH;
+  localparam int IDX_W = `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
+  localparam int LIGHT_IDX_W = `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
+  localparam int LIDX_W = `SRE_LIGHT_ROWS * LIGHT_IDX_W;
+  localparam int MAINT_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
+  localparam int FIELD_W = `SRE_BKT_LIDX1_LSB - `SRE_BKT_LIDX0_LSB;
   localparam int BUCKET_W = `SRE_BUCKET_W;
   localparam longint LATENCY = `SRE_HEAVY_LATENCY;
   localparam longint MAINT_LATENCY = `SRE_MAINT_RD_LATENCY;
@@ -22,43 +31,47 @@ module tb_sre_heavy;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic                                          hs_valid;
-  logic                                          hs_query;
-  logic                                          hs_bank;
-  logic [                        `SRE_KEY_W-1:0] hs_key;
-  logic                                          hs_count_mode;
-  logic [                     `SRE_LAMBDA_W-1:0] hs_lambda_log2;
-  logic [                        `SRE_INC_W-1:0] hs_increment;
-  logic [                      `SRE_UNITS_W-1:0] hs_units;
-  logic [                        `SRE_TAG_W-1:0] hs_tag;
-  logic [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hs_heavy_index;
-  logic [  `SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] hs_light_index;
+  logic                       hs_valid;
+  logic                       hs_query;
+  logic                       hs_bank;
+  logic [     `SRE_KEY_W-1:0] hs_key;
+  logic                       hs_count_mode;
+  logic [  `SRE_LAMBDA_W-1:0] hs_lambda_log2;
+  logic [     `SRE_INC_W-1:0] hs_increment;
+  logic [   `SRE_UNITS_W-1:0] hs_units;
+  logic [     `SRE_TAG_W-1:0] hs_tag;
+  logic [   TABLES*IDX_W-1:0] hs_heavy_index;
+  logic [         LIDX_W-1:0] hs_light_index;
 
-  logic                                          maint_bank;
-  logic                                          maint_all_banks;
-  logic                                          maint_heavy_rd_en;
-  logic [                 `SRE_MAINT_ADDR_W-1:0] maint_rd_addr;
-  logic                                          maint_heavy_wr_en;
-  logic [                 `SRE_MAINT_ADDR_W-1:0] maint_wr_addr;
-  logic [   `SRE_HEAVY_TABLES*`SRE_BUCKET_W-1:0] heavy_maint_rd_data;
+  logic                       maint_bank;
+  logic                       maint_all_banks;
+  logic                       maint_heavy_rd_en;
+  logic [        MAINT_W-1:0] maint_rd_addr;
+  logic                       maint_heavy_wr_en;
+  logic [        MAINT_W-1:0] maint_wr_addr;
+  logic [TABLES*BUCKET_W-1:0] heavy_maint_rd_data;
 
-  logic                                          lop_valid;
-  logic                                          lop_query;
-  logic                                          lop_update;
-  logic                                          lop_bank;
-  logic                                          lop_count_mode;
-  logic [  `SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] lop_index;
-  logic [                       `SRE_VOTE_W-1:0] lop_units;
-  logic [                      `SRE_ROUND_W-1:0] lop_rounding;
-  logic [                        `SRE_TAG_W-1:0] lop_tag;
-  logic                                          lop_found;
-  logic                                          lop_flag;
-  logic [                       `SRE_VOTE_W-1:0] lop_vote_plus;
-  logic                                          stat_eviction;
-  logic                                          stat_vplus_sat;
-  logic                                          stat_heavy_bank;
+  logic                       lop_valid;
+  logic                       lop_query;
+  logic                       lop_update;
+  logic                       lop_bank;
+  logic                       lop_count_mode;
+  logic [         LIDX_W-1:0] lop_index;
+  logic [    `SRE_VOTE_W-1:0] lop_units;
+  logic [   `SRE_ROUND_W-1:0] lop_rounding;
+  logic [     `SRE_TAG_W-1:0] lop_tag;
+  logic                       lop_found;
+  logic                       lop_flag;
+  logic [    `SRE_VOTE_W-1:0] lop_vote_plus;
+  logic                       stat_eviction;
+  logic                       stat_vplus_sat;
+  logic                       stat_heavy_bank;
 
-  sre_heavy dut (
+  sre_heavy #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .hs_valid           (hs_valid),
@@ -120,16 +133,16 @@ module tb_sre_heavy;
   // Operations and expected results
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit                    query;
-    bit                    bank;
-    bit [127:0]            key;
-    bit                    count_mode;
-    int unsigned           lambda_log2;
-    int                    increment;
-    int                    light_units;
-    bit [15:0]             tag;
-    bit [TABLES-1:0][10:0] heavy_index;
-    bit [31:0]             light_index;
+    bit                         query;
+    bit                         bank;
+    bit [127:0]                 key;
+    bit                         count_mode;
+    int unsigned                lambda_log2;
+    int                         increment;
+    int                         light_units;
+    bit [15:0]                  tag;
+    bit [TABLES-1:0][IDX_W-1:0] heavy_index;
+    bit [LIDX_W-1:0]            light_index;
   } op_t;
 
   typedef struct {
@@ -138,7 +151,7 @@ module tb_sre_heavy;
     bit              update;
     bit              bank;
     bit              count_mode;
-    bit [31:0]       index;
+    bit [LIDX_W-1:0] index;
     longint unsigned light_units;
     longint unsigned rounding;
     bit [15:0]       tag;
@@ -155,7 +168,7 @@ module tb_sre_heavy;
     longint unsigned vote_minus;
     bit              flag;
     bit              valid;
-    bit [31:0]       light_index;
+    bit [LIDX_W-1:0] light_index;
   } bucket_t;
 
   // ---------------------------------------------------------------------------
@@ -193,8 +206,9 @@ module tb_sre_heavy;
         w[199:164] = b.vote_minus[35:0];
         w[200]     = b.flag;
         w[201]     = 1'b1;
-        w[217:202] = b.light_index[15:0];
-        w[233:218] = b.light_index[31:16];
+        for (int r = 0; r < `SRE_LIGHT_ROWS; r++) begin
+          w[`SRE_BKT_LIDX0_LSB+r*FIELD_W+:LIGHT_IDX_W] = b.light_index[r*LIGHT_IDX_W+:LIGHT_IDX_W];
+        end
       end
       return w;
     endfunction
@@ -500,16 +514,16 @@ module tb_sre_heavy;
       hs_increment   <= 16'(rnd64());
       hs_units       <= 11'(rnd64());
       hs_tag         <= 16'(rnd64());
-      hs_heavy_index <= 44'(rnd64());
-      hs_light_index <= 32'(rnd64());
+      hs_heavy_index <= (TABLES * IDX_W)'(rnd64());
+      hs_light_index <= LIDX_W'(rnd64());
     end
 
     maint_heavy_rd_en <= m.read;
     maint_heavy_wr_en <= m.write;
     maint_bank        <= m.bank;
     maint_all_banks   <= m.all_banks;
-    maint_rd_addr     <= m.read ? 13'(m.read_address) : 13'(rnd64());
-    maint_wr_addr     <= m.write ? 13'(m.write_address) : 13'(rnd64());
+    maint_rd_addr     <= m.read ? MAINT_W'(m.read_address) : MAINT_W'(rnd64());
+    maint_wr_addr     <= m.write ? MAINT_W'(m.write_address) : MAINT_W'(rnd64());
     if (m.read) begin
       read_expect_t r;
       r.issued = now();
@@ -546,6 +560,17 @@ module tb_sre_heavy;
     end
   endtask
 
+  // Clears one bank, as the export does behind its sweep
+  task automatic clear_bank(input bit bank);
+    op_t none;
+    maint_t m;
+    none = '{default: 0};
+    for (int a = 0; a < DEPTH; a++) begin
+      m = '{read: 0, write: 1, bank: bank, all_banks: 0, read_address: 0, write_address: a};
+      cycle(1'b0, none, m);
+    end
+  endtask
+
   // Reads every bucket of a bank and compares it with the model
   task automatic read_back(input bit bank);
     op_t none;
@@ -562,9 +587,9 @@ module tb_sre_heavy;
   // Key pools
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit [127:0]            key;
-    bit [TABLES-1:0][10:0] heavy_index;
-    bit [31:0]             light_index;
+    bit [127:0]                 key;
+    bit [TABLES-1:0][IDX_W-1:0] heavy_index;
+    bit [LIDX_W-1:0]            light_index;
   } key_info_t;
 
   typedef struct {
@@ -572,12 +597,12 @@ module tb_sre_heavy;
     int lambda_log2;
   } bank_config_t;
 
-  key_info_t           pool             [     $];
-  bit           [10:0] index_set        [TABLES] [2];
-  int                  index_choices    [TABLES];
-  int unsigned         pool_serial;
-  int                  pool_own_percent;
-  bank_config_t        bank_config      [     2];
+  key_info_t                pool             [     $];
+  bit           [IDX_W-1:0] index_set        [TABLES] [2];
+  int                       index_choices    [TABLES];
+  int unsigned              pool_serial;
+  int                       pool_own_percent;
+  bank_config_t             bank_config      [     2];
 
   // Indices come from one or two candidates per sub-table, so every key of
   // the pool meets the others in the same buckets. Above sub-table 0 a key may
@@ -589,12 +614,12 @@ module tb_sre_heavy;
     pool_serial++;
     pool_own_percent = own_percent;
     if (!keep_indices) begin
-      bit [10:0] shared_index;
-      shared_index = 11'(rnd64());
+      bit [IDX_W-1:0] shared_index;
+      shared_index = IDX_W'(rnd64());
       for (int t = 0; t < TABLES; t++) begin
         index_choices[t] = one_bucket ? 1 : 1 + rnd(2);
-        index_set[t][0]  = chance(30) ? shared_index : 11'(rnd64());
-        index_set[t][1]  = 11'(rnd64());
+        index_set[t][0]  = chance(30) ? shared_index : IDX_W'(rnd64());
+        index_set[t][1]  = IDX_W'(rnd64());
       end
     end
     for (int k = 0; k < keys; k++) add_pool_key();
@@ -604,10 +629,10 @@ module tb_sre_heavy;
     key_info_t info;
     info.key = {pool_serial, 32'(pool.size()), rnd64()};
     for (int t = 0; t < TABLES; t++) begin
-      info.heavy_index[t] = (t > 0 && chance(pool_own_percent)) ? 11'(rnd64()) :
+      info.heavy_index[t] = (t > 0 && chance(pool_own_percent)) ? IDX_W'(rnd64()) :
           index_set[t][rnd(index_choices[t])];
     end
-    info.light_index = 32'(rnd64());
+    info.light_index = LIDX_W'(rnd64());
     pool.push_back(info);
   endfunction
 
@@ -632,7 +657,7 @@ module tb_sre_heavy;
       // a key that was never recorded
       info.key = {32'hFFFF_FFFF, 32'(rnd64()), rnd64()};
       for (int t = 0; t < TABLES; t++) info.heavy_index[t] = index_set[t][rnd(index_choices[t])];
-      info.light_index = 32'(rnd64());
+      info.light_index = LIDX_W'(rnd64());
     end else if (!op.query && pool_own_percent > 0 && chance(2)) begin
       // a key that arrives late, after evictions below its own buckets
       add_pool_key();
@@ -663,18 +688,17 @@ module tb_sre_heavy;
   // on buckets that no earlier op has touched.
   int next_index[TABLES];
 
-  function automatic bit [10:0] take_index(input int t);
+  function automatic bit [IDX_W-1:0] take_index(input int t);
     next_index[t]++;
-    return 11'(next_index[t]);
+    return IDX_W'(next_index[t]);
   endfunction
 
-  function automatic key_info_t directed_key(input int serial, input bit [10:0] index0,
-                                             input bit [10:0] index1, input bit [10:0] index2,
-                                             input bit [10:0] index3);
+  function automatic key_info_t directed_key(input int serial,
+                                             input bit [TABLES-1:0][IDX_W-1:0] indices);
     key_info_t info;
     info.key = {32'hD12E_C7ED, 32'(serial), rnd64()};
-    info.heavy_index = {index3, index2, index1, index0};
-    info.light_index = 32'(rnd64());
+    info.heavy_index = indices;
+    info.light_index = LIDX_W'(rnd64());
     return info;
   endfunction
 
@@ -798,45 +822,60 @@ module tb_sre_heavy;
   // Tests
   // ---------------------------------------------------------------------------
   // F installs in sub-table 0 and G evicts it there at lambda = 2. F returns
-  // into its empty bucket of sub-table 1 and must be flagged, and J installs
-  // behind F's flagged bucket. The eviction is 1 to 6 cycles ahead of F's
-  // return and F is as far ahead of J, so the flags come through the bypass,
-  // each window entry and the RAM.
+  // into its empty bucket of sub-table 1 and must be flagged, and with more
+  // than two sub-tables J installs behind F's flagged bucket. The eviction is
+  // 1 to 6 cycles ahead of F's return and F is as far ahead of J, so the
+  // flags come through the bypass, each window entry and the RAM. Small
+  // sub-tables are cleared between rounds so every round starts on empty
+  // buckets.
   task automatic test_reinstall();
     bank_config[0] = '{count_mode: 0, lambda_log2: 1};
     for (int gap = 1; gap <= 6; gap++) begin
+      typedef bit [TABLES-1:0][IDX_W-1:0] indices_t;
       key_info_t f;
       key_info_t g;
-      key_info_t h1;
-      key_info_t h2;
-      key_info_t h3;
+      key_info_t filler  [TABLES];
       key_info_t p;
       key_info_t j;
-      bit [10:0] shared0;
-      bit [10:0] g1;
-      bit [10:0] g2;
-      bit [10:0] g3;
-      bit [10:0] f1;
-      bit [10:0] p0;
-      shared0 = take_index(0);
-      p0 = take_index(0);
-      g1 = take_index(1);
-      f1 = take_index(1);
-      g2 = take_index(2);
-      g3 = take_index(3);
-      f = directed_key(7 * gap, shared0, f1, take_index(2), take_index(3));
-      h1 = directed_key(7 * gap + 1, shared0, g1, take_index(2), take_index(3));
-      h2 = directed_key(7 * gap + 2, shared0, g1, g2, take_index(3));
-      h3 = directed_key(7 * gap + 3, shared0, g1, g2, g3);
-      g = directed_key(7 * gap + 4, shared0, g1, g2, g3);
-      p = directed_key(7 * gap + 5, p0, take_index(1), take_index(2), take_index(3));
-      j = directed_key(7 * gap + 6, p0, f1, take_index(2), take_index(3));
+      indices_t  g_index;
+      indices_t  f_index;
+      indices_t  p_index;
+      indices_t  j_index;
+      bit        room;
 
-      // G's four buckets fill with vote+ 1, F's the lowest
+      room = 1'b1;
+      foreach (next_index[t]) room &= next_index[t] + 2 * TABLES < DEPTH;
+      if (!room) begin
+        idle(DRAIN);
+        clear_bank(1'b0);
+        idle(3);
+        foreach (next_index[t]) next_index[t] = 0;
+      end
+
+      g_index[0] = take_index(0);
+      p_index[0] = take_index(0);
+      g_index[1] = take_index(1);
+      f_index[1] = take_index(1);
+      for (int t = 2; t < TABLES; t++) g_index[t] = take_index(t);
+      f_index[0] = g_index[0];
+      for (int t = 2; t < TABLES; t++) f_index[t] = take_index(t);
+      f = directed_key(7 * gap, f_index);
+      for (int k = 1; k < TABLES; k++) begin
+        indices_t filler_index;
+        for (int t = 0; t < TABLES; t++) filler_index[t] = t <= k ? g_index[t] : take_index(t);
+        filler[k] = directed_key(7 * gap + k, filler_index);
+      end
+      g = directed_key(7 * gap + 4, g_index);
+      for (int t = 1; t < TABLES; t++) p_index[t] = take_index(t);
+      p = directed_key(7 * gap + 5, p_index);
+      j_index[0] = p_index[0];
+      j_index[1] = f_index[1];
+      for (int t = 2; t < TABLES; t++) j_index[t] = take_index(t);
+      j = directed_key(7 * gap + 6, j_index);
+
+      // G's buckets fill with vote+ 1, F's the lowest
       cycle(1'b1, record_op(f, 1), MAINT_IDLE);
-      cycle(1'b1, record_op(h1, 1), MAINT_IDLE);
-      cycle(1'b1, record_op(h2, 1), MAINT_IDLE);
-      cycle(1'b1, record_op(h3, 1), MAINT_IDLE);
+      for (int k = 1; k < TABLES; k++) cycle(1'b1, record_op(filler[k], 1), MAINT_IDLE);
       cycle(1'b1, record_op(p, 1), MAINT_IDLE);
 
       // charge, then evict F
@@ -844,14 +883,16 @@ module tb_sre_heavy;
       cycle(1'b1, record_op(g, 1), MAINT_IDLE);
       idle(longint'(gap) - 1);
       cycle(1'b1, record_op(f, 1), MAINT_IDLE);
-      idle(longint'(gap) - 1);
-      cycle(1'b1, record_op(j, 1), MAINT_IDLE);
+      if (TABLES > 2) begin
+        idle(longint'(gap) - 1);
+        cycle(1'b1, record_op(j, 1), MAINT_IDLE);
+      end
       expect_flagged("G after its eviction install", g, 0);
       expect_flagged($sformatf("F back %0d cycles after its eviction", gap), f, 1);
-      expect_flagged($sformatf("J %0d cycles behind F", gap), j, 2);
+      if (TABLES > 2) expect_flagged($sformatf("J %0d cycles behind F", gap), j, 2);
 
       cycle(1'b1, query_op(f), MAINT_IDLE);
-      cycle(1'b1, query_op(j), MAINT_IDLE);
+      if (TABLES > 2) cycle(1'b1, query_op(j), MAINT_IDLE);
       cycle(1'b1, query_op(g), MAINT_IDLE);
       idle(DRAIN);
     end
@@ -965,13 +1006,12 @@ module tb_sre_heavy;
 
       if (k == 0 && !op.query && behind < 3 && (lead.flag || lead.vote_plus + 65535 > VOTE_MAX)) begin
         key_info_t newcomer;
-        newcomer = directed_key(
-            100 + behind,
-            pool[0].heavy_index[0],
-            pool[0].heavy_index[1] + 11'(1 + behind),
-            pool[0].heavy_index[2] + 11'(1 + behind),
-            pool[0].heavy_index[3] + 11'(1 + behind)
-        );
+        bit [TABLES-1:0][IDX_W-1:0] newcomer_index;
+        newcomer_index[0] = pool[0].heavy_index[0];
+        for (int t = 1; t < TABLES; t++) begin
+          newcomer_index[t] = pool[0].heavy_index[t] + IDX_W'(1 + behind);
+        end
+        newcomer = directed_key(100 + behind, newcomer_index);
         cycle(1'b1, op, MAINT_IDLE);
         idle(longint'(behind));
         cycle(1'b1, record_op(newcomer, 1 + rnd(65535)), MAINT_IDLE);
