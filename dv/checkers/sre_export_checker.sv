@@ -6,7 +6,9 @@ module sre_export_checker #(
     parameter int MAX_OUTSTANDING = 64,
     parameter int LIGHT_DEPTH     = 8192,
     parameter int HEAVY_DEPTH     = 2048,
-    parameter int RD_LATENCY      = 3
+    parameter int RD_LATENCY      = 3,
+
+    localparam int ADDR_W = $clog2(LIGHT_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,12 +23,12 @@ module sre_export_checker #(
     input logic        stat_dropped,
     input logic [ 1:0] tally_clear,
 
-    input logic        heavy_rd_en,
-    input logic        light_rd_en,
-    input logic [12:0] rd_addr,
-    input logic        heavy_wr_en,
-    input logic        light_wr_en,
-    input logic [12:0] wr_addr,
+    input logic              heavy_rd_en,
+    input logic              light_rd_en,
+    input logic [ADDR_W-1:0] rd_addr,
+    input logic              heavy_wr_en,
+    input logic              light_wr_en,
+    input logic [ADDR_W-1:0] wr_addr,
 
     input logic [  3:0] awid,
     input logic [ 63:0] awaddr,
@@ -50,7 +52,9 @@ module sre_export_checker #(
     input logic       comp_take,
     input logic [2:0] stream_push,
     input logic [2:0] stream_room,
-    input logic [6:0] writer_outstanding
+    input logic [6:0] writer_outstanding,
+    input logic       aw_skid_full,
+    input logic       w_skid_full
 );
 
   logic aw_fire;
@@ -276,7 +280,7 @@ module sre_export_checker #(
 
   a_rd_wr_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (heavy_rd_en || light_rd_en) && (heavy_wr_en || light_wr_en) |-> rd_addr != wr_addr)
+      (heavy_rd_en && heavy_wr_en) || (light_rd_en && light_wr_en) |-> rd_addr != wr_addr)
   else $error("sre_export: read and clear of address %0d in one cycle", rd_addr);
 
   a_busy_while_maint :
@@ -291,6 +295,8 @@ module sre_export_checker #(
   logic        read_seen    [LIGHT_DEPTH];
   logic        light_clear  [LIGHT_DEPTH];
   logic        heavy_clear  [HEAVY_DEPTH];
+  int unsigned heavy_cycle  [HEAVY_DEPTH];
+  logic        heavy_seen   [HEAVY_DEPTH];
   int unsigned light_clears;
   int unsigned heavy_clears;
   int unsigned cycle;
@@ -316,6 +322,7 @@ module sre_export_checker #(
       end
       for (int a = 0; a < HEAVY_DEPTH; a++) begin
         heavy_clear[a] <= 1'b0;
+        heavy_seen[a]  <= 1'b0;
       end
     end else begin
       cycle       <= cycle + 1;
@@ -333,6 +340,7 @@ module sre_export_checker #(
         end
         for (int a = 0; a < HEAVY_DEPTH; a++) begin
           heavy_clear[a] <= 1'b0;
+          heavy_seen[a]  <= 1'b0;
         end
       end else begin
         if (stat_dropped) begin
@@ -357,11 +365,22 @@ module sre_export_checker #(
           end
           light_clear[wr_addr] <= 1'b1;
         end
+        if (heavy_rd_en && 32'(rd_addr) < HEAVY_DEPTH) begin
+          if (heavy_seen[32'(rd_addr)]) begin
+            read_twice <= 1'b1;
+          end
+          heavy_seen[32'(rd_addr)]  <= 1'b1;
+          heavy_cycle[32'(rd_addr)] <= cycle;
+        end
         if (heavy_wr_en && 32'(wr_addr) < HEAVY_DEPTH) begin
-          if (!heavy_clear[wr_addr[10:0]]) begin
+          if (!dropping && (!heavy_seen[32'(wr_addr)] ||
+                            cycle - heavy_cycle[32'(wr_addr)] <= RD_LATENCY)) begin
+            early_clear <= 1'b1;
+          end
+          if (!heavy_clear[32'(wr_addr)]) begin
             heavy_clears <= heavy_clears + 1;
           end
-          heavy_clear[wr_addr[10:0]] <= 1'b1;
+          heavy_clear[32'(wr_addr)] <= 1'b1;
         end
       end
     end
@@ -455,9 +474,19 @@ module sre_export_checker #(
   c_outstanding_full :
   cover property (@(posedge clk) disable iff (!rst_n) 32'(writer_outstanding) == MAX_OUTSTANDING);
 
+  // A writer skid buffer holds two entries and its output leaves
+  c_skid_used :
+  cover property (@(posedge clk) disable iff (!rst_n) w_skid_full && wvalid && wready);
+
+  c_aw_skid_used :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_skid_full && awvalid && awready);
+
 endmodule
 
-bind sre_export sre_export_checker u_sre_export_checker (
+bind sre_export sre_export_checker #(
+    .LIGHT_DEPTH(LIGHT_WORDS),
+    .HEAVY_DEPTH(HEAVY_DEPTH)
+) u_sre_export_checker (
     .clk(clk),
     .rst_n(rst_n),
     .export_start(export_start),
@@ -500,5 +529,7 @@ bind sre_export sre_export_checker u_sre_export_checker (
       u_light_low_stream.even_ready && u_light_low_stream.odd_ready,
       u_heavy_stream.even_ready && u_heavy_stream.odd_ready
     }),
-    .writer_outstanding(u_writer.outstanding_reg)
+    .writer_outstanding(u_writer.outstanding_reg),
+    .aw_skid_full(u_writer.u_aw.skid_valid_reg),
+    .w_skid_full(u_writer.u_w.skid_valid_reg)
 );

@@ -2,50 +2,53 @@
 // sre_hash_checker.sv : stage timing and index checks for sre_hash
 // =============================================================================
 
-module sre_hash_checker (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          matrix_load,
-    input logic [9727:0] shadow_matrix,
-    input logic          op_valid,
-    input logic          op_query,
-    input logic          op_bank,
-    input logic [ 127:0] op_key,
-    input logic          op_count_mode,
-    input logic [   2:0] op_lambda_log2,
-    input logic [  15:0] op_increment,
-    input logic [  10:0] op_units,
-    input logic [  15:0] op_tag,
-    input logic          hs_valid,
-    input logic          hs_query,
-    input logic          hs_bank,
-    input logic [ 127:0] hs_key,
-    input logic          hs_count_mode,
-    input logic [   2:0] hs_lambda_log2,
-    input logic [  15:0] hs_increment,
-    input logic [  10:0] hs_units,
-    input logic [  15:0] hs_tag,
-    input logic [  43:0] hs_heavy_index,
-    input logic [  31:0] hs_light_index
-);
+module sre_hash_checker #(
+    parameter int HEAVY_TABLES   = 4,
+    parameter int HEAVY_DEPTH    = 2048,
+    parameter int LIGHT_COUNTERS = 65536,
 
-  localparam int COLUMNS = 76;
-  localparam int KEY_W = 128;
-  localparam int HEAVY_TABLES = 4;
-  localparam int HEAVY_IDX_W = 11;
-  localparam int LIGHT_ROWS = 2;
-  localparam int LIGHT_IDX_W = 16;
-  localparam int LIGHT_COLUMN_BASE = HEAVY_TABLES * HEAVY_IDX_W;
+    localparam int KEY_W             = 128,
+    localparam int HEAVY_IDX_W       = $clog2(HEAVY_DEPTH),
+    localparam int LIGHT_ROWS        = 2,
+    localparam int LIGHT_IDX_W       = $clog2(LIGHT_COUNTERS),
+    localparam int COLUMNS           = HEAVY_TABLES * HEAVY_IDX_W + LIGHT_ROWS * LIGHT_IDX_W,
+    localparam int LIGHT_COLUMN_BASE = HEAVY_TABLES * HEAVY_IDX_W
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                matrix_load,
+    input logic [           COLUMNS*KEY_W-1:0] shadow_matrix,
+    input logic                                op_valid,
+    input logic                                op_query,
+    input logic                                op_bank,
+    input logic [                   KEY_W-1:0] op_key,
+    input logic                                op_count_mode,
+    input logic [                         2:0] op_lambda_log2,
+    input logic [                        15:0] op_increment,
+    input logic [                        10:0] op_units,
+    input logic [                        15:0] op_tag,
+    input logic                                hs_valid,
+    input logic                                hs_query,
+    input logic                                hs_bank,
+    input logic [                   KEY_W-1:0] hs_key,
+    input logic                                hs_count_mode,
+    input logic [                         2:0] hs_lambda_log2,
+    input logic [                        15:0] hs_increment,
+    input logic [                        10:0] hs_units,
+    input logic [                        15:0] hs_tag,
+    input logic [HEAVY_TABLES*HEAVY_IDX_W-1:0] hs_heavy_index,
+    input logic [  LIGHT_ROWS*LIGHT_IDX_W-1:0] hs_light_index
+);
 
   // ---------------------------------------------------------------------------
   // Reference matrices and indices
   // ---------------------------------------------------------------------------
   // The model loads at the end of a matrix_load cycle, so the operation of
   // that cycle is hashed with the columns that were active before the commit.
-  logic [KEY_W-1:0] model_column   [COLUMNS];
-  logic [     43:0] expected_heavy;
-  logic [     31:0] expected_light;
-  logic             past_rst_n;
+  logic [                   KEY_W-1:0] model_column   [COLUMNS];
+  logic [HEAVY_TABLES*HEAVY_IDX_W-1:0] expected_heavy;
+  logic [  LIGHT_ROWS*LIGHT_IDX_W-1:0] expected_light;
+  logic                                past_rst_n;
 
   function automatic logic column_parity(input logic [KEY_W-1:0] key,
                                          input logic [KEY_W-1:0] column);
@@ -128,7 +131,11 @@ module sre_hash_checker (
 
 endmodule
 
-bind sre_hash sre_hash_checker u_sre_hash_checker (
+bind sre_hash sre_hash_checker #(
+    .HEAVY_TABLES  (HEAVY_TABLES),
+    .HEAVY_DEPTH   (HEAVY_DEPTH),
+    .LIGHT_COUNTERS(LIGHT_COUNTERS)
+) u_sre_hash_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .matrix_load   (matrix_load),

@@ -80,6 +80,6 @@ module sre_skid_buffer_checker #(
   else $error("sre_skid_buffer: m_data %h out of order, expected %h", m_data, expected_head);
 
   c_skid_used :
-  cover property (@(posedge clk) disable iff (!rst_n) occupancy == ENTRIES && pop && s_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) occupancy == ENTRIES && pop);
 
 endmodule

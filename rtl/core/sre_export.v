@@ -3,7 +3,11 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_export (
+module sre_export #(
+    parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
     input wire clk,
     input wire rst_n,
 
@@ -38,11 +42,11 @@ module sre_export (
     output wire                                         exp_maint_bank,
     output wire                                         exp_maint_heavy_rd_en,
     output wire                                         exp_maint_light_rd_en,
-    output wire [                `SRE_MAINT_ADDR_W-1:0] exp_maint_rd_addr,
+    output wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] exp_maint_rd_addr,
     output wire                                         exp_maint_heavy_wr_en,
     output wire                                         exp_maint_light_wr_en,
-    output wire [                `SRE_MAINT_ADDR_W-1:0] exp_maint_wr_addr,
-    input  wire [  `SRE_HEAVY_TABLES*`SRE_BUCKET_W-1:0] heavy_maint_rd_data,
+    output wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] exp_maint_wr_addr,
+    input  wire [       HEAVY_TABLES*`SRE_BUCKET_W-1:0] heavy_maint_rd_data,
     input  wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_WORD_W-1:0] light_maint_rd_data,
 
     // light tallies
@@ -88,12 +92,17 @@ module sre_export (
   // ---------------------------------------------------------------------------
   localparam BEAT_ADDR_W = `SRE_AXI_ADDR_W - 6;
   localparam PAGE_ADDR_W = `SRE_AXI_ADDR_W - 12;
+  localparam PAGE_BEATS = 64;
   localparam STRIDE_W = 20;
   localparam OFFSET_W = STRIDE_W + `SRE_RING_IDX_W;
-  localparam HEAVY_ADDR_W = `SRE_HEAVY_IDX_W;
-  localparam ADDR_W = `SRE_MAINT_ADDR_W;
+  localparam HEAVY_ADDR_W = `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
+  localparam ADDR_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
+  localparam LIGHT_WORDS = `SRE_LIGHT_DEPTH(LIGHT_COUNTERS);
+  localparam ZERO_COUNT_W = `SRE_ZERO_COUNT_W(LIGHT_COUNTERS);
   localparam WORD_ZERO_W = 4;
-  localparam BURST_BEATS = 8;
+  localparam BLOCK_WORDS = 8;
+  localparam BLOCK_BEATS = 2;
+  localparam MAX_BURST_BEATS = 8;
   localparam HEAVY_PAIRS = 8;
   localparam LIGHT_HIGH_PAIRS = 8;
   localparam LIGHT_LOW_PAIRS = 4;
@@ -103,13 +112,60 @@ module sre_export (
   localparam STREAM_LIGHT_LOW = 1;
   localparam STREAM_LIGHT_HIGH = 2;
 
-  // Light words 0..2047 are read with the heavy buckets and form the low part
-  // of the light area, words 2048..8191 are read alone and form the rest.
-  localparam [PAGE_ADDR_W-1:0] LIGHT_LOW_PAGE = `SRE_HEAVY_AREA_BYTES / 4096;
-  localparam [PAGE_ADDR_W-1:0] LIGHT_HIGH_PAGE =
-      (`SRE_HEAVY_AREA_BYTES + `SRE_LIGHT_AREA_BYTES / 4) / 4096;
-  localparam [ADDR_W-1:0] LIGHT_HIGH_FIRST = `SRE_HEAVY_DEPTH;
+  // The light words at the heavy addresses are read with the heavy buckets
+  // and form the low part of the light area. The words above them are read
+  // alone and form the rest. A heavy depth below one block of eight words
+  // leaves every light word to the light-only visits.
+  localparam LIGHT_LOW_WORDS = (HEAVY_DEPTH >= BLOCK_WORDS) ? HEAVY_DEPTH : 0;
+  localparam LIGHT_HIGH_WORDS = LIGHT_WORDS - LIGHT_LOW_WORDS;
+  localparam [0:0] LIGHT_WITH_HEAVY = LIGHT_LOW_WORDS != 0;
+  localparam [0:0] LIGHT_HIGH_EMPTY = LIGHT_HIGH_WORDS == 0;
+  localparam LIGHT_HIGH_FIRST_WORD = LIGHT_LOW_WORDS % LIGHT_WORDS;
+  localparam HEAVY_RATIO_VALUE = LIGHT_HIGH_WORDS / HEAVY_DEPTH;
+  localparam [ADDR_W-1:0] LIGHT_HIGH_FIRST = LIGHT_HIGH_FIRST_WORD[ADDR_W-1:0];
+  localparam [ADDR_W:0] HEAVY_END = HEAVY_DEPTH[ADDR_W:0];
+  localparam [ADDR_W-1:0] HEAVY_RATIO = HEAVY_RATIO_VALUE[ADDR_W-1:0];
   localparam [2:0] BLOCK_LAST = 3'd7;
+
+  // Slot layout in beats
+  localparam HEAVY_BEATS = `SRE_HEAVY_AREA_BYTES(HEAVY_TABLES, HEAVY_DEPTH) / 64;
+  localparam LIGHT_BEATS = `SRE_LIGHT_AREA_BYTES(LIGHT_COUNTERS) / 64;
+  localparam LIGHT_LOW_BEATS = LIGHT_LOW_WORDS / BLOCK_WORDS * BLOCK_BEATS;
+  localparam LIGHT_HIGH_BEATS = LIGHT_BEATS - LIGHT_LOW_BEATS;
+  localparam LIGHT_LOW_OFFSET = HEAVY_BEATS;
+  localparam LIGHT_HIGH_OFFSET = HEAVY_BEATS + LIGHT_LOW_BEATS;
+  localparam LIGHT_LOW_PAGES = LIGHT_LOW_OFFSET / PAGE_BEATS;
+  localparam LIGHT_LOW_BEAT_IN_PAGE = LIGHT_LOW_OFFSET % PAGE_BEATS;
+  localparam LIGHT_HIGH_PAGES = LIGHT_HIGH_OFFSET / PAGE_BEATS;
+  localparam LIGHT_HIGH_BEAT_IN_PAGE = LIGHT_HIGH_OFFSET % PAGE_BEATS;
+  localparam [PAGE_ADDR_W-1:0] LIGHT_LOW_PAGE = {
+    {(PAGE_ADDR_W - 32) {1'b0}}, LIGHT_LOW_PAGES[31:0]
+  };
+  localparam [5:0] LIGHT_LOW_PAGE_BEAT = LIGHT_LOW_BEAT_IN_PAGE[5:0];
+  localparam [PAGE_ADDR_W-1:0] LIGHT_HIGH_PAGE = {
+    {(PAGE_ADDR_W - 32) {1'b0}}, LIGHT_HIGH_PAGES[31:0]
+  };
+  localparam [5:0] LIGHT_HIGH_PAGE_BEAT = LIGHT_HIGH_BEAT_IN_PAGE[5:0];
+
+  // Every stream starts and ends on a burst boundary, and a burst is at most
+  // 512 bytes, so no burst crosses a 4 KiB page.
+  function integer burst_fit;
+    input integer length;
+    input integer beats;
+    begin
+      burst_fit = length;
+      while (beats % burst_fit != 0) begin
+        burst_fit = burst_fit / 2;
+      end
+    end
+  endfunction
+
+  localparam BURST_BEATS = burst_fit(
+      burst_fit(
+          burst_fit(burst_fit(MAX_BURST_BEATS, HEAVY_BEATS), LIGHT_LOW_BEATS), LIGHT_HIGH_BEATS
+      ),
+      LIGHT_HIGH_OFFSET
+  );
 
   // ---------------------------------------------------------------------------
   // States
@@ -260,11 +316,23 @@ module sre_export (
   wire                    heavy_behind;
   wire                    pick_heavy;
   wire                    pick_light;
-  wire [      ADDR_W-1:0] heavy_visits_x3;
-  wire [      ADDR_W-1:0] light_visits;
+  wire [      ADDR_W-1:0] heavy_addr_wide;
+
+  generate
+    if (LIGHT_WITH_HEAVY) begin : g_light_with_heavy
+      assign heavy_block_end = heavy_addr_reg[2:0] == BLOCK_LAST;
+    end else begin : g_heavy_alone
+      assign heavy_block_end = 1'b0;
+    end
+
+    if (ADDR_W > HEAVY_ADDR_W) begin : g_heavy_addr_pad
+      assign heavy_addr_wide = {{(ADDR_W - HEAVY_ADDR_W) {1'b0}}, heavy_addr_reg};
+    end else begin : g_heavy_addr_full
+      assign heavy_addr_wide = heavy_addr_reg;
+    end
+  endgenerate
 
   assign sweeping = state_reg == ST_SWEEP;
-  assign heavy_block_end = heavy_addr_reg[2:0] == BLOCK_LAST;
   assign light_block_end = light_addr_reg[2:0] == BLOCK_LAST;
 
   assign heavy_can = sweeping && !heavy_done_reg && heavy_credit &&
@@ -272,11 +340,22 @@ module sre_export (
   assign light_can = sweeping && !light_done_reg &&
       (!light_enable_reg || !light_block_end || light_high_credit);
 
-  // Three light-only visits per heavy visit keep W near three quarters busy.
+  // Light-only visits are spread evenly between the heavy visits, three per
+  // heavy visit at the default size, which keeps W near three quarters busy.
   // A heavy visit held back by credits takes priority until it has caught up.
-  assign heavy_visits_x3 = {1'b0, heavy_addr_reg, 1'b0} + {2'b00, heavy_addr_reg};
-  assign light_visits = light_addr_reg - LIGHT_HIGH_FIRST;
-  assign heavy_behind = heavy_visits_x3 <= light_visits;
+  generate
+    if (LIGHT_HIGH_EMPTY) begin : g_heavy_only
+      assign heavy_behind = 1'b1;
+    end else begin : g_heavy_paced
+      wire [ADDR_W-1:0] heavy_visits_scaled;
+      wire [ADDR_W-1:0] light_visits;
+
+      assign heavy_visits_scaled = heavy_addr_wide * HEAVY_RATIO;
+      assign light_visits = light_addr_reg - LIGHT_HIGH_FIRST;
+      assign heavy_behind = heavy_visits_scaled <= light_visits;
+    end
+  endgenerate
+
   assign pick_heavy = heavy_can && (heavy_behind || !light_can);
   assign pick_light = light_can && !pick_heavy;
 
@@ -290,7 +369,7 @@ module sre_export (
       heavy_addr_reg <= {HEAVY_ADDR_W{1'b0}};
       heavy_done_reg <= 1'b0;
       light_addr_reg <= LIGHT_HIGH_FIRST;
-      light_done_reg <= 1'b0;
+      light_done_reg <= LIGHT_HIGH_EMPTY;
     end else if (drop) begin
       light_addr_reg <= {ADDR_W{1'b0}};
       light_done_reg <= 1'b0;
@@ -312,13 +391,13 @@ module sre_export (
       rd_light_reg <= 1'b0;
     end else begin
       rd_heavy_reg <= pick_heavy;
-      rd_light_reg <= pick_heavy || pick_light;
+      rd_light_reg <= (pick_heavy && LIGHT_WITH_HEAVY) || pick_light;
     end
   end
 
   always @(posedge clk) begin
     if (pick_heavy) begin
-      rd_addr_reg <= {{(ADDR_W - HEAVY_ADDR_W) {1'b0}}, heavy_addr_reg};
+      rd_addr_reg <= heavy_addr_wide;
     end else if (pick_light) begin
       rd_addr_reg <= light_addr_reg;
     end
@@ -348,9 +427,13 @@ module sre_export (
   reg               wr_light_reg;
   reg  [ADDR_W-1:0] wr_addr_reg;
 
+  wire              p3_light;
   wire              drop_write;
+  wire              drop_heavy;
 
+  assign p3_light   = p3_valid_reg && (!p3_heavy_reg || LIGHT_WITH_HEAVY);
   assign drop_write = state_reg == ST_DROP && !light_done_reg;
+  assign drop_heavy = {1'b0, light_addr_reg} < HEAVY_END;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -360,12 +443,11 @@ module sre_export (
       wr_heavy_reg <= 1'b0;
       wr_light_reg <= 1'b0;
     end else begin
-      p1_valid_reg <= rd_light_reg;
+      p1_valid_reg <= rd_heavy_reg || rd_light_reg;
       p2_valid_reg <= p1_valid_reg;
       p3_valid_reg <= p2_valid_reg;
-      wr_heavy_reg <= (p3_valid_reg && p3_heavy_reg) ||
-          (drop_write && light_addr_reg < LIGHT_HIGH_FIRST);
-      wr_light_reg <= p3_valid_reg || drop_write;
+      wr_heavy_reg <= (p3_valid_reg && p3_heavy_reg) || (drop_write && drop_heavy);
+      wr_light_reg <= p3_light || drop_write;
     end
   end
 
@@ -403,11 +485,11 @@ module sre_export (
 
   // Words shift in from the top, so word 8k sits in the low bits at the end
   always @(posedge clk) begin
-    if (p3_valid_reg && p3_heavy_reg) begin
+    if (p3_light && p3_heavy_reg) begin
       low_row0_reg <= {row0_word, low_row0_reg[`SRE_AXI_DATA_W-1:`SRE_LIGHT_WORD_W]};
       low_row1_reg <= {row1_word, low_row1_reg[`SRE_AXI_DATA_W-1:`SRE_LIGHT_WORD_W]};
     end
-    if (p3_valid_reg && !p3_heavy_reg) begin
+    if (p3_light && !p3_heavy_reg) begin
       high_row0_reg <= {row0_word, high_row0_reg[`SRE_AXI_DATA_W-1:`SRE_LIGHT_WORD_W]};
       high_row1_reg <= {row1_word, high_row1_reg[`SRE_AXI_DATA_W-1:`SRE_LIGHT_WORD_W]};
     end
@@ -418,22 +500,22 @@ module sre_export (
       low_push_reg  <= 1'b0;
       high_push_reg <= 1'b0;
     end else begin
-      low_push_reg  <= p3_valid_reg && p3_heavy_reg && word_block_end && light_enable_reg;
-      high_push_reg <= p3_valid_reg && !p3_heavy_reg && word_block_end && light_enable_reg;
+      low_push_reg  <= p3_light && p3_heavy_reg && word_block_end && light_enable_reg;
+      high_push_reg <= p3_light && !p3_heavy_reg && word_block_end && light_enable_reg;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Zero counters
   // ---------------------------------------------------------------------------
-  reg  [      WORD_ZERO_W-1:0] word_zero0_reg;
-  reg  [      WORD_ZERO_W-1:0] word_zero1_reg;
-  reg                          word_zero_valid_reg;
-  reg  [`SRE_ZERO_COUNT_W-1:0] zero0_reg;
-  reg  [`SRE_ZERO_COUNT_W-1:0] zero1_reg;
+  reg  [ WORD_ZERO_W-1:0] word_zero0_reg;
+  reg  [ WORD_ZERO_W-1:0] word_zero1_reg;
+  reg                     word_zero_valid_reg;
+  reg  [ZERO_COUNT_W-1:0] zero0_reg;
+  reg  [ZERO_COUNT_W-1:0] zero1_reg;
 
-  wire [      WORD_ZERO_W-1:0] word_zero0;
-  wire [      WORD_ZERO_W-1:0] word_zero1;
+  wire [ WORD_ZERO_W-1:0] word_zero0;
+  wire [ WORD_ZERO_W-1:0] word_zero1;
 
   // Zero counters in one light word, eight 8-bit or four 16-bit
   function [WORD_ZERO_W-1:0] word_zeros;
@@ -463,7 +545,7 @@ module sre_export (
     if (!rst_n) begin
       word_zero_valid_reg <= 1'b0;
     end else begin
-      word_zero_valid_reg <= p3_valid_reg;
+      word_zero_valid_reg <= p3_light;
     end
   end
 
@@ -471,13 +553,42 @@ module sre_export (
     word_zero0_reg <= word_zero0;
     word_zero1_reg <= word_zero1;
     if (state_reg == ST_SETUP) begin
-      zero0_reg <= {`SRE_ZERO_COUNT_W{1'b0}};
-      zero1_reg <= {`SRE_ZERO_COUNT_W{1'b0}};
+      zero0_reg <= {ZERO_COUNT_W{1'b0}};
+      zero1_reg <= {ZERO_COUNT_W{1'b0}};
     end else if (word_zero_valid_reg) begin
-      zero0_reg <= zero0_reg + {{(`SRE_ZERO_COUNT_W - WORD_ZERO_W) {1'b0}}, word_zero0_reg};
-      zero1_reg <= zero1_reg + {{(`SRE_ZERO_COUNT_W - WORD_ZERO_W) {1'b0}}, word_zero1_reg};
+      zero0_reg <= zero0_reg + {{(ZERO_COUNT_W - WORD_ZERO_W) {1'b0}}, word_zero0_reg};
+      zero1_reg <= zero1_reg + {{(ZERO_COUNT_W - WORD_ZERO_W) {1'b0}}, word_zero1_reg};
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Heavy beats
+  // ---------------------------------------------------------------------------
+  wire                         heavy_reserve;
+  wire                         heavy_push;
+  wire [2*`SRE_AXI_DATA_W-1:0] heavy_pair;
+
+  // With two sub-tables one bucket index fills one beat, so the beats of an
+  // even and the next odd index are pushed together as one pair.
+  generate
+    if (HEAVY_TABLES == 2) begin : g_heavy_index_pair
+      reg [`SRE_AXI_DATA_W-1:0] heavy_even_reg;
+
+      always @(posedge clk) begin
+        if (p3_valid_reg && p3_heavy_reg && !p3_addr_reg[0]) begin
+          heavy_even_reg <= heavy_maint_rd_data;
+        end
+      end
+
+      assign heavy_reserve = pick_heavy && heavy_addr_reg[0];
+      assign heavy_push    = p3_valid_reg && p3_heavy_reg && p3_addr_reg[0];
+      assign heavy_pair    = {heavy_maint_rd_data, heavy_even_reg};
+    end else begin : g_heavy_index_beats
+      assign heavy_reserve = pick_heavy;
+      assign heavy_push    = p3_valid_reg && p3_heavy_reg;
+      assign heavy_pair    = heavy_maint_rd_data;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Beat streams
@@ -495,21 +606,21 @@ module sre_export (
   wire [STREAMS*`SRE_AXI_DATA_W-1:0] beat_data;
   wire [                STREAMS-1:0] beat_pop;
 
-  assign stream_reserve[STREAM_HEAVY] = pick_heavy;
+  assign stream_reserve[STREAM_HEAVY] = heavy_reserve;
   assign stream_reserve[STREAM_LIGHT_LOW] = pick_heavy && heavy_block_end && light_enable_reg;
   assign stream_reserve[STREAM_LIGHT_HIGH] = pick_light && light_block_end && light_enable_reg;
 
-  assign stream_push[STREAM_HEAVY] = p3_valid_reg && p3_heavy_reg;
+  assign stream_push[STREAM_HEAVY] = heavy_push;
   assign stream_push[STREAM_LIGHT_LOW] = low_push_reg;
   assign stream_push[STREAM_LIGHT_HIGH] = high_push_reg;
 
   assign stream_start = {STREAMS{state_reg == ST_SETUP}};
   assign stream_start_addr[STREAM_HEAVY*BEAT_ADDR_W+:BEAT_ADDR_W] = {slot_page_reg, 6'b000000};
   assign stream_start_addr[STREAM_LIGHT_LOW*BEAT_ADDR_W+:BEAT_ADDR_W] = {
-    slot_page_reg + LIGHT_LOW_PAGE, 6'b000000
+    slot_page_reg + LIGHT_LOW_PAGE, LIGHT_LOW_PAGE_BEAT
   };
   assign stream_start_addr[STREAM_LIGHT_HIGH*BEAT_ADDR_W+:BEAT_ADDR_W] = {
-    slot_page_reg + LIGHT_HIGH_PAGE, 6'b000000
+    slot_page_reg + LIGHT_HIGH_PAGE, LIGHT_HIGH_PAGE_BEAT
   };
 
   assign heavy_credit = stream_credit[STREAM_HEAVY];
@@ -528,7 +639,7 @@ module sre_export (
       .credit     (stream_credit[STREAM_HEAVY]),
       .empty      (stream_empty[STREAM_HEAVY]),
       .push       (stream_push[STREAM_HEAVY]),
-      .push_data  (heavy_maint_rd_data),
+      .push_data  (heavy_pair),
       .burst_ready(burst_ready[STREAM_HEAVY]),
       .burst_addr (burst_addr[STREAM_HEAVY*BEAT_ADDR_W+:BEAT_ADDR_W]),
       .burst_take (burst_take[STREAM_HEAVY]),
@@ -594,8 +705,8 @@ module sre_export (
     comp_data[`SRE_CMP_LAMBDA_LSB+:`SRE_LAMBDA_W] = lambda_log2_reg;
     comp_data[`SRE_CMP_LIGHT_BIT] = light_enable_reg;
     comp_data[`SRE_CMP_ERROR_BIT] = data_error_reg;
-    comp_data[`SRE_CMP_ZERO0_LSB+:`SRE_ZERO_COUNT_W] = zero0_reg;
-    comp_data[`SRE_CMP_ZERO1_LSB+:`SRE_ZERO_COUNT_W] = zero1_reg;
+    comp_data[`SRE_CMP_ZERO0_LSB+:ZERO_COUNT_W] = zero0_reg;
+    comp_data[`SRE_CMP_ZERO1_LSB+:ZERO_COUNT_W] = zero1_reg;
     comp_data[`SRE_CMP_RECORDS_LSB+:`SRE_TOTAL_W] = records_reg;
     comp_data[`SRE_CMP_FILTERED_LSB+:`SRE_TOTAL_W] = filtered_reg;
     comp_data[`SRE_CMP_EVICTIONS_LSB+:`SRE_TOTAL_W] = evictions_reg;
@@ -663,8 +774,8 @@ module sre_export (
   wire data_resp_error;
 
   assign sweep_end = sweeping && heavy_done_reg && light_done_reg && !rd_light_reg &&
-      !p1_valid_reg && !p2_valid_reg && !p3_valid_reg && !wr_light_reg &&
-      !low_push_reg && !high_push_reg && !word_zero_valid_reg;
+      !rd_heavy_reg && !p1_valid_reg && !p2_valid_reg && !p3_valid_reg && !wr_light_reg &&
+      !wr_heavy_reg && !low_push_reg && !high_push_reg && !word_zero_valid_reg;
   assign drop_end = state_reg == ST_DROP && light_done_reg && !wr_light_reg;
   assign flush_end = state_reg == ST_FLUSH && (&stream_empty) && writer_idle;
   assign comp_ok = state_reg == ST_COMP_WAIT && resp_valid && !resp_error;

@@ -62,8 +62,8 @@ module sre_export_writer #(
   localparam BEAT_COUNT_W = $clog2(BURST_BEATS);
   localparam AW_W = BEAT_ADDR_W + `SRE_AXI_LEN_W;
   localparam W_W = `SRE_AXI_DATA_W + 1;
-  localparam [`SRE_AXI_LEN_W-1:0] BURST_LEN = BURST_BEATS - 1;
   localparam LAST_BEAT_INDEX = BURST_BEATS - 1;
+  localparam [`SRE_AXI_LEN_W-1:0] BURST_LEN = LAST_BEAT_INDEX[`SRE_AXI_LEN_W-1:0];
   localparam [BEAT_COUNT_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[BEAT_COUNT_W-1:0];
   localparam [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = MAX_OUTSTANDING;
   localparam [2:0] SIZE_64_BYTES = 3'd6;

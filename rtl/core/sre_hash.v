@@ -3,12 +3,16 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_hash (
+module sre_hash #(
+    parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
     input wire clk,
     input wire rst_n,
 
-    input wire                     matrix_load,
-    input wire [`SRE_MATRIX_W-1:0] shadow_matrix,
+    input wire                                                                matrix_load,
+    input wire [`SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS)-1:0] shadow_matrix,
 
     input wire                     op_valid,
     input wire                     op_query,
@@ -20,40 +24,41 @@ module sre_hash (
     input wire [ `SRE_UNITS_W-1:0] op_units,
     input wire [   `SRE_TAG_W-1:0] op_tag,
 
-    output wire                                          hs_valid,
-    output wire                                          hs_query,
-    output wire                                          hs_bank,
-    output wire [                        `SRE_KEY_W-1:0] hs_key,
-    output wire                                          hs_count_mode,
-    output wire [                     `SRE_LAMBDA_W-1:0] hs_lambda_log2,
-    output wire [                        `SRE_INC_W-1:0] hs_increment,
-    output wire [                      `SRE_UNITS_W-1:0] hs_units,
-    output wire [                        `SRE_TAG_W-1:0] hs_tag,
-    output wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hs_heavy_index,
-    output wire [  `SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] hs_light_index
+    output wire                                                        hs_valid,
+    output wire                                                        hs_query,
+    output wire                                                        hs_bank,
+    output wire [                                      `SRE_KEY_W-1:0] hs_key,
+    output wire                                                        hs_count_mode,
+    output wire [                                   `SRE_LAMBDA_W-1:0] hs_lambda_log2,
+    output wire [                                      `SRE_INC_W-1:0] hs_increment,
+    output wire [                                    `SRE_UNITS_W-1:0] hs_units,
+    output wire [                                      `SRE_TAG_W-1:0] hs_tag,
+    output wire [      HEAVY_TABLES*`SRE_HEAVY_IDX_W(HEAVY_DEPTH)-1:0] hs_heavy_index,
+    output wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] hs_light_index
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam HEAVY_BITS = `SRE_HEAVY_TABLES * `SRE_HEAVY_IDX_W;
-  localparam LIGHT_BITS = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W;
+  localparam HEAVY_BITS = HEAVY_TABLES * `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
+  localparam LIGHT_BITS = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
+  localparam COLUMNS = `SRE_HASH_COLS(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  reg                       hs_valid_reg;
-  reg                       hs_query_reg;
-  reg                       hs_bank_reg;
-  reg  [    `SRE_KEY_W-1:0] hs_key_reg;
-  reg                       hs_count_mode_reg;
-  reg  [ `SRE_LAMBDA_W-1:0] hs_lambda_log2_reg;
-  reg  [    `SRE_INC_W-1:0] hs_increment_reg;
-  reg  [  `SRE_UNITS_W-1:0] hs_units_reg;
-  reg  [    `SRE_TAG_W-1:0] hs_tag_reg;
-  reg  [`SRE_HASH_COLS-1:0] hash_bits_reg;
+  reg                      hs_valid_reg;
+  reg                      hs_query_reg;
+  reg                      hs_bank_reg;
+  reg  [   `SRE_KEY_W-1:0] hs_key_reg;
+  reg                      hs_count_mode_reg;
+  reg  [`SRE_LAMBDA_W-1:0] hs_lambda_log2_reg;
+  reg  [   `SRE_INC_W-1:0] hs_increment_reg;
+  reg  [ `SRE_UNITS_W-1:0] hs_units_reg;
+  reg  [   `SRE_TAG_W-1:0] hs_tag_reg;
+  reg  [      COLUMNS-1:0] hash_bits_reg;
 
-  wire [`SRE_HASH_COLS-1:0] hash_bits;
+  wire [      COLUMNS-1:0] hash_bits;
 
   // ---------------------------------------------------------------------------
   // Active matrices and index bits
@@ -64,7 +69,7 @@ module sre_hash (
   // XOR maps to a balanced tree of seven XOR2 levels.
   genvar column;
   generate
-    for (column = 0; column < `SRE_HASH_COLS; column = column + 1) begin : g_column
+    for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
       reg [`SRE_KEY_W-1:0] column_reg;
 
       always @(posedge clk) begin

@@ -3,7 +3,11 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_top (
+module sre_top #(
+    parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
     input wire clk,
     input wire rst_n,
 
@@ -63,158 +67,167 @@ module sre_top (
 );
 
   // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam HEAVY_INDEX_BITS = HEAVY_TABLES * `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
+  localparam LIGHT_INDEX_BITS = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
+  localparam MAINT_ADDR_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
+  localparam HEAVY_WORD_BITS = HEAVY_TABLES * `SRE_BUCKET_W;
+  localparam MATRIX_BITS = `SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+
+  // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
   // epoch state
-  wire                                          init_done;
-  wire                                          stamp_bank;
-  wire [                   `SRE_KEY_MODE_W-1:0] stamp_key_mode;
-  wire                                          stamp_count_mode;
-  wire [                     `SRE_LAMBDA_W-1:0] stamp_lambda_log2;
-  wire                                          matrix_load;
-  wire                                          config_hold;
-  wire                                          commit;
-  wire                                          arm_clear;
-  wire [                      `SRE_EPOCH_W-1:0] epoch_number;
-  wire [                        `SRE_GEN_W-1:0] generation;
-  wire                                          swap_pending;
-  wire [                                  31:0] active_epoch_length;
-  wire [           `SRE_BANKS*`SRE_EPOCH_W-1:0] bank_epoch;
-  wire [             `SRE_BANKS*`SRE_GEN_W-1:0] bank_generation;
-  wire [                      `SRE_EPOCH_W-1:0] closed_epoch;
-  wire [                      `SRE_TOTAL_W-1:0] closed_records;
-  wire [                      `SRE_TOTAL_W-1:0] closed_filtered;
-  wire [                      `SRE_BYTES_W-1:0] closed_bytes;
+  wire                                         init_done;
+  wire                                         stamp_bank;
+  wire [                  `SRE_KEY_MODE_W-1:0] stamp_key_mode;
+  wire                                         stamp_count_mode;
+  wire [                    `SRE_LAMBDA_W-1:0] stamp_lambda_log2;
+  wire                                         matrix_load;
+  wire                                         config_hold;
+  wire                                         commit;
+  wire                                         arm_clear;
+  wire [                     `SRE_EPOCH_W-1:0] epoch_number;
+  wire [                       `SRE_GEN_W-1:0] generation;
+  wire                                         swap_pending;
+  wire [                                 31:0] active_epoch_length;
+  wire [          `SRE_BANKS*`SRE_EPOCH_W-1:0] bank_epoch;
+  wire [            `SRE_BANKS*`SRE_GEN_W-1:0] bank_generation;
+  wire [                     `SRE_EPOCH_W-1:0] closed_epoch;
+  wire [                     `SRE_TOTAL_W-1:0] closed_records;
+  wire [                     `SRE_TOTAL_W-1:0] closed_filtered;
+  wire [                     `SRE_BYTES_W-1:0] closed_bytes;
 
   // shadow configuration
-  wire                                          swap_cmd;
-  wire                                          armed;
-  wire [                   `SRE_KEY_MODE_W-1:0] shadow_key_mode;
-  wire                                          shadow_count_mode;
-  wire [                     `SRE_LAMBDA_W-1:0] shadow_lambda_log2;
-  wire [                                  31:0] shadow_epoch_length;
-  wire [                     `SRE_MATRIX_W-1:0] shadow_matrix;
+  wire                                         swap_cmd;
+  wire                                         armed;
+  wire [                  `SRE_KEY_MODE_W-1:0] shadow_key_mode;
+  wire                                         shadow_count_mode;
+  wire [                    `SRE_LAMBDA_W-1:0] shadow_lambda_log2;
+  wire [                                 31:0] shadow_epoch_length;
+  wire [                      MATRIX_BITS-1:0] shadow_matrix;
 
   // ingress to hash
-  wire                                          op_valid;
-  wire                                          op_query;
-  wire                                          op_bank;
-  wire [                        `SRE_KEY_W-1:0] op_key;
-  wire                                          op_count_mode;
-  wire [                     `SRE_LAMBDA_W-1:0] op_lambda_log2;
-  wire [                        `SRE_INC_W-1:0] op_increment;
-  wire [                      `SRE_UNITS_W-1:0] op_units;
-  wire [                        `SRE_TAG_W-1:0] op_tag;
+  wire                                         op_valid;
+  wire                                         op_query;
+  wire                                         op_bank;
+  wire [                       `SRE_KEY_W-1:0] op_key;
+  wire                                         op_count_mode;
+  wire [                    `SRE_LAMBDA_W-1:0] op_lambda_log2;
+  wire [                       `SRE_INC_W-1:0] op_increment;
+  wire [                     `SRE_UNITS_W-1:0] op_units;
+  wire [                       `SRE_TAG_W-1:0] op_tag;
 
   // hash to heavy
-  wire                                          hs_valid;
-  wire                                          hs_query;
-  wire                                          hs_bank;
-  wire [                        `SRE_KEY_W-1:0] hs_key;
-  wire                                          hs_count_mode;
-  wire [                     `SRE_LAMBDA_W-1:0] hs_lambda_log2;
-  wire [                        `SRE_INC_W-1:0] hs_increment;
-  wire [                      `SRE_UNITS_W-1:0] hs_units;
-  wire [                        `SRE_TAG_W-1:0] hs_tag;
-  wire [`SRE_HEAVY_TABLES*`SRE_HEAVY_IDX_W-1:0] hs_heavy_index;
-  wire [  `SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] hs_light_index;
+  wire                                         hs_valid;
+  wire                                         hs_query;
+  wire                                         hs_bank;
+  wire [                       `SRE_KEY_W-1:0] hs_key;
+  wire                                         hs_count_mode;
+  wire [                    `SRE_LAMBDA_W-1:0] hs_lambda_log2;
+  wire [                       `SRE_INC_W-1:0] hs_increment;
+  wire [                     `SRE_UNITS_W-1:0] hs_units;
+  wire [                       `SRE_TAG_W-1:0] hs_tag;
+  wire [                 HEAVY_INDEX_BITS-1:0] hs_heavy_index;
+  wire [                 LIGHT_INDEX_BITS-1:0] hs_light_index;
 
   // heavy to light
-  wire                                          lop_valid;
-  wire                                          lop_query;
-  wire                                          lop_update;
-  wire                                          lop_bank;
-  wire                                          lop_count_mode;
-  wire [  `SRE_LIGHT_ROWS*`SRE_LIGHT_IDX_W-1:0] lop_index;
-  wire [                       `SRE_VOTE_W-1:0] lop_units;
-  wire [                      `SRE_ROUND_W-1:0] lop_rounding;
-  wire [                        `SRE_TAG_W-1:0] lop_tag;
-  wire                                          lop_found;
-  wire                                          lop_flag;
-  wire [                       `SRE_VOTE_W-1:0] lop_vote_plus;
+  wire                                         lop_valid;
+  wire                                         lop_query;
+  wire                                         lop_update;
+  wire                                         lop_bank;
+  wire                                         lop_count_mode;
+  wire [                 LIGHT_INDEX_BITS-1:0] lop_index;
+  wire [                      `SRE_VOTE_W-1:0] lop_units;
+  wire [                     `SRE_ROUND_W-1:0] lop_rounding;
+  wire [                       `SRE_TAG_W-1:0] lop_tag;
+  wire                                         lop_found;
+  wire                                         lop_flag;
+  wire [                      `SRE_VOTE_W-1:0] lop_vote_plus;
 
   // light to query
-  wire                                          qres_valid;
-  wire                                          qres_bank;
-  wire                                          qres_count_mode;
-  wire [                        `SRE_TAG_W-1:0] qres_tag;
-  wire                                          qres_found;
-  wire                                          qres_flag;
-  wire [                       `SRE_VOTE_W-1:0] qres_vote_plus;
-  wire [                  `SRE_LIGHT_MIN_W-1:0] qres_light_min;
-  wire                                          rsp_credit_return;
+  wire                                         qres_valid;
+  wire                                         qres_bank;
+  wire                                         qres_count_mode;
+  wire [                       `SRE_TAG_W-1:0] qres_tag;
+  wire                                         qres_found;
+  wire                                         qres_flag;
+  wire [                      `SRE_VOTE_W-1:0] qres_vote_plus;
+  wire [                 `SRE_LIGHT_MIN_W-1:0] qres_light_min;
+  wire                                         rsp_credit_return;
 
   // maintenance channel
-  wire                                          exp_maint_bank;
-  wire                                          exp_maint_heavy_rd_en;
-  wire                                          exp_maint_light_rd_en;
-  wire [                 `SRE_MAINT_ADDR_W-1:0] exp_maint_rd_addr;
-  wire                                          exp_maint_heavy_wr_en;
-  wire                                          exp_maint_light_wr_en;
-  wire [                 `SRE_MAINT_ADDR_W-1:0] exp_maint_wr_addr;
-  wire                                          maint_bank;
-  wire                                          maint_all_banks;
-  wire                                          maint_heavy_rd_en;
-  wire                                          maint_light_rd_en;
-  wire [                 `SRE_MAINT_ADDR_W-1:0] maint_rd_addr;
-  wire                                          maint_heavy_wr_en;
-  wire                                          maint_light_wr_en;
-  wire [                 `SRE_MAINT_ADDR_W-1:0] maint_wr_addr;
-  wire [   `SRE_HEAVY_TABLES*`SRE_BUCKET_W-1:0] heavy_maint_rd_data;
-  wire [ `SRE_LIGHT_ROWS*`SRE_LIGHT_WORD_W-1:0] light_maint_rd_data;
+  wire                                         exp_maint_bank;
+  wire                                         exp_maint_heavy_rd_en;
+  wire                                         exp_maint_light_rd_en;
+  wire [                     MAINT_ADDR_W-1:0] exp_maint_rd_addr;
+  wire                                         exp_maint_heavy_wr_en;
+  wire                                         exp_maint_light_wr_en;
+  wire [                     MAINT_ADDR_W-1:0] exp_maint_wr_addr;
+  wire                                         maint_bank;
+  wire                                         maint_all_banks;
+  wire                                         maint_heavy_rd_en;
+  wire                                         maint_light_rd_en;
+  wire [                     MAINT_ADDR_W-1:0] maint_rd_addr;
+  wire                                         maint_heavy_wr_en;
+  wire                                         maint_light_wr_en;
+  wire [                     MAINT_ADDR_W-1:0] maint_wr_addr;
+  wire [                  HEAVY_WORD_BITS-1:0] heavy_maint_rd_data;
+  wire [`SRE_LIGHT_ROWS*`SRE_LIGHT_WORD_W-1:0] light_maint_rd_data;
 
   // light tallies
-  wire [                        `SRE_BANKS-1:0] tally_clear;
-  wire [           `SRE_BANKS*`SRE_TALLY_W-1:0] light_lost0;
-  wire [           `SRE_BANKS*`SRE_TALLY_W-1:0] light_lost1;
-  wire [           `SRE_BANKS*`SRE_TALLY_W-1:0] light_rounding;
+  wire [                       `SRE_BANKS-1:0] tally_clear;
+  wire [          `SRE_BANKS*`SRE_TALLY_W-1:0] light_lost0;
+  wire [          `SRE_BANKS*`SRE_TALLY_W-1:0] light_lost1;
+  wire [          `SRE_BANKS*`SRE_TALLY_W-1:0] light_rounding;
 
   // export hand-over
-  wire                                          export_start;
-  wire                                          export_bank;
-  wire [                      `SRE_EPOCH_W-1:0] export_epoch;
-  wire [                        `SRE_GEN_W-1:0] export_generation;
-  wire [                   `SRE_KEY_MODE_W-1:0] export_key_mode;
-  wire                                          export_count_mode;
-  wire [                     `SRE_LAMBDA_W-1:0] export_lambda_log2;
-  wire [                      `SRE_TOTAL_W-1:0] export_records;
-  wire [                      `SRE_TOTAL_W-1:0] export_filtered;
-  wire [                      `SRE_BYTES_W-1:0] export_bytes;
-  wire [                      `SRE_TOTAL_W-1:0] export_evictions;
-  wire                                          export_done;
+  wire                                         export_start;
+  wire                                         export_bank;
+  wire [                     `SRE_EPOCH_W-1:0] export_epoch;
+  wire [                       `SRE_GEN_W-1:0] export_generation;
+  wire [                  `SRE_KEY_MODE_W-1:0] export_key_mode;
+  wire                                         export_count_mode;
+  wire [                    `SRE_LAMBDA_W-1:0] export_lambda_log2;
+  wire [                     `SRE_TOTAL_W-1:0] export_records;
+  wire [                     `SRE_TOTAL_W-1:0] export_filtered;
+  wire [                     `SRE_BYTES_W-1:0] export_bytes;
+  wire [                     `SRE_TOTAL_W-1:0] export_evictions;
+  wire                                         export_done;
 
   // ring and export control
-  wire                                          export_enable;
-  wire                                          light_enable;
-  wire [                   `SRE_AXI_ADDR_W-1:0] slot_base;
-  wire [                                  31:0] slot_stride;
-  wire [                   `SRE_RING_IDX_W-1:0] ring_count;
-  wire [                   `SRE_AXI_ADDR_W-1:0] comp_base;
-  wire [                   `SRE_RING_IDX_W-1:0] consumer_index;
-  wire                                          ring_reset;
-  wire [                   `SRE_RING_IDX_W-1:0] producer_index;
-  wire                                          export_busy;
-  wire                                          export_waiting;
-  wire                                          ev_export_done;
-  wire                                          ev_data_error;
-  wire                                          ev_comp_error;
-  wire [                      `SRE_EPOCH_W-1:0] fail_epoch;
-  wire [                   `SRE_RING_IDX_W-1:0] fail_slot;
+  wire                                         export_enable;
+  wire                                         light_enable;
+  wire [                  `SRE_AXI_ADDR_W-1:0] slot_base;
+  wire [                                 31:0] slot_stride;
+  wire [                  `SRE_RING_IDX_W-1:0] ring_count;
+  wire [                  `SRE_AXI_ADDR_W-1:0] comp_base;
+  wire [                  `SRE_RING_IDX_W-1:0] consumer_index;
+  wire                                         ring_reset;
+  wire [                  `SRE_RING_IDX_W-1:0] producer_index;
+  wire                                         export_busy;
+  wire                                         export_waiting;
+  wire                                         ev_export_done;
+  wire                                         ev_data_error;
+  wire                                         ev_comp_error;
+  wire [                     `SRE_EPOCH_W-1:0] fail_epoch;
+  wire [                  `SRE_RING_IDX_W-1:0] fail_slot;
 
   // statistics
-  wire                                          stat_record;
-  wire                                          stat_filtered;
-  wire                                          stat_query;
-  wire                                          stat_bank;
-  wire [                        `SRE_LEN_W-1:0] stat_length;
-  wire                                          stat_eviction;
-  wire                                          stat_vplus_sat;
-  wire                                          stat_heavy_bank;
-  wire                                          stat_light_sat;
-  wire                                          stat_deferred;
-  wire                                          stat_exported;
-  wire                                          stat_dropped;
-  wire                                          stat_export_error;
+  wire                                         stat_record;
+  wire                                         stat_filtered;
+  wire                                         stat_query;
+  wire                                         stat_bank;
+  wire [                       `SRE_LEN_W-1:0] stat_length;
+  wire                                         stat_eviction;
+  wire                                         stat_vplus_sat;
+  wire                                         stat_heavy_bank;
+  wire                                         stat_light_sat;
+  wire                                         stat_deferred;
+  wire                                         stat_exported;
+  wire                                         stat_dropped;
+  wire                                         stat_export_error;
 
   // ---------------------------------------------------------------------------
   // Ingress
@@ -253,7 +266,11 @@ module sre_top (
   // ---------------------------------------------------------------------------
   // Hash
   // ---------------------------------------------------------------------------
-  sre_hash u_hash (
+  sre_hash #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_hash (
       .clk           (clk),
       .rst_n         (rst_n),
       .matrix_load   (matrix_load),
@@ -283,7 +300,11 @@ module sre_top (
   // ---------------------------------------------------------------------------
   // Heavy part
   // ---------------------------------------------------------------------------
-  sre_heavy u_heavy (
+  sre_heavy #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_heavy (
       .clk                (clk),
       .rst_n              (rst_n),
       .hs_valid           (hs_valid),
@@ -324,7 +345,9 @@ module sre_top (
   // ---------------------------------------------------------------------------
   // Light part
   // ---------------------------------------------------------------------------
-  sre_light u_light (
+  sre_light #(
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_light (
       .clk                (clk),
       .rst_n              (rst_n),
       .lop_valid          (lop_valid),
@@ -386,7 +409,10 @@ module sre_top (
   // ---------------------------------------------------------------------------
   // Epoch manager
   // ---------------------------------------------------------------------------
-  sre_epoch u_epoch (
+  sre_epoch #(
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_epoch (
       .clk                  (clk),
       .rst_n                (rst_n),
       .swap_cmd             (swap_cmd),
@@ -453,7 +479,11 @@ module sre_top (
   // ---------------------------------------------------------------------------
   // Export DMA
   // ---------------------------------------------------------------------------
-  sre_export u_export (
+  sre_export #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_export (
       .clk                  (clk),
       .rst_n                (rst_n),
       .export_start         (export_start),
@@ -524,7 +554,11 @@ module sre_top (
   // ---------------------------------------------------------------------------
   // CSR block
   // ---------------------------------------------------------------------------
-  sre_csr u_csr (
+  sre_csr #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_csr (
       .clk                (clk),
       .rst_n              (rst_n),
       .s_axil_awaddr      (s_axil_awaddr),

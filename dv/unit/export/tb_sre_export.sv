@@ -3,14 +3,23 @@
 // =============================================================================
 `timescale 1ns / 1ps
 
-module tb_sre_export;
+module tb_sre_export #(
+    parameter int HEAVY_TABLES   = 4,
+    parameter int HEAVY_DEPTH    = 2048,
+    parameter int LIGHT_COUNTERS = 65536
+);
 
   // ---------------------------------------------------------------------------
   // Layout constants of the specification
   // ---------------------------------------------------------------------------
-  localparam int HEAVY_DEPTH = 2048;
-  localparam int LIGHT_DEPTH = 8192;
-  localparam longint HEAVY_AREA = 262144;
+  localparam int LIGHT_DEPTH = LIGHT_COUNTERS / 8;
+  localparam int ADDR_W = $clog2(LIGHT_DEPTH);
+  localparam int HEAVY_IDX_W = $clog2(HEAVY_DEPTH);
+  localparam int HEAVY_W = 256 * HEAVY_TABLES;
+  localparam int ZERO_W = $clog2(LIGHT_COUNTERS) + 1;
+  localparam longint HEAVY_AREA = 32 * HEAVY_TABLES * HEAVY_DEPTH;
+  localparam int HEAVY_BEATS = 32 * HEAVY_TABLES * HEAVY_DEPTH / 64;
+  localparam int LIGHT_BEATS = 2 * LIGHT_COUNTERS / 64;
   localparam int RD_LATENCY = 3;
   localparam int TIMEOUT = 200000;
 
@@ -22,71 +31,75 @@ module tb_sre_export;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic          export_start;
-  logic          export_bank;
-  logic [  31:0] export_epoch;
-  logic [  15:0] export_generation;
-  logic [   1:0] export_key_mode;
-  logic          export_count_mode;
-  logic [   2:0] export_lambda_log2;
-  logic [  31:0] export_records;
-  logic [  31:0] export_filtered;
-  logic [  47:0] export_bytes;
-  logic [  31:0] export_evictions;
-  logic          export_done;
-  logic          export_enable;
-  logic          light_enable;
-  logic [  63:0] slot_base;
-  logic [  31:0] slot_stride;
-  logic [  15:0] ring_count;
-  logic [  63:0] comp_base;
-  logic [  15:0] consumer_index;
-  logic          ring_reset;
-  logic [  15:0] producer_index;
-  logic          export_busy;
-  logic          export_waiting;
-  logic          exp_maint_bank;
-  logic          exp_maint_heavy_rd_en;
-  logic          exp_maint_light_rd_en;
-  logic [  12:0] exp_maint_rd_addr;
-  logic          exp_maint_heavy_wr_en;
-  logic          exp_maint_light_wr_en;
-  logic [  12:0] exp_maint_wr_addr;
-  logic [1023:0] heavy_maint_rd_data;
-  logic [ 127:0] light_maint_rd_data;
-  logic [  95:0] light_lost0;
-  logic [  95:0] light_lost1;
-  logic [  95:0] light_rounding;
-  logic [   1:0] tally_clear;
-  logic [   3:0] m_axi_awid;
-  logic [  63:0] m_axi_awaddr;
-  logic [   7:0] m_axi_awlen;
-  logic [   2:0] m_axi_awsize;
-  logic [   1:0] m_axi_awburst;
-  logic          m_axi_awlock;
-  logic [   3:0] m_axi_awcache;
-  logic [   2:0] m_axi_awprot;
-  logic          m_axi_awvalid;
-  logic          m_axi_awready;
-  logic [ 511:0] m_axi_wdata;
-  logic [  63:0] m_axi_wstrb;
-  logic          m_axi_wlast;
-  logic          m_axi_wvalid;
-  logic          m_axi_wready;
-  logic [   3:0] m_axi_bid;
-  logic [   1:0] m_axi_bresp;
-  logic          m_axi_bvalid;
-  logic          m_axi_bready;
-  logic          ev_export_done;
-  logic          ev_data_error;
-  logic          ev_comp_error;
-  logic [  31:0] fail_epoch;
-  logic [  15:0] fail_slot;
-  logic          stat_exported;
-  logic          stat_dropped;
-  logic          stat_export_error;
+  logic               export_start;
+  logic               export_bank;
+  logic [       31:0] export_epoch;
+  logic [       15:0] export_generation;
+  logic [        1:0] export_key_mode;
+  logic               export_count_mode;
+  logic [        2:0] export_lambda_log2;
+  logic [       31:0] export_records;
+  logic [       31:0] export_filtered;
+  logic [       47:0] export_bytes;
+  logic [       31:0] export_evictions;
+  logic               export_done;
+  logic               export_enable;
+  logic               light_enable;
+  logic [       63:0] slot_base;
+  logic [       31:0] slot_stride;
+  logic [       15:0] ring_count;
+  logic [       63:0] comp_base;
+  logic [       15:0] consumer_index;
+  logic               ring_reset;
+  logic [       15:0] producer_index;
+  logic               export_busy;
+  logic               export_waiting;
+  logic               exp_maint_bank;
+  logic               exp_maint_heavy_rd_en;
+  logic               exp_maint_light_rd_en;
+  logic [ ADDR_W-1:0] exp_maint_rd_addr;
+  logic               exp_maint_heavy_wr_en;
+  logic               exp_maint_light_wr_en;
+  logic [ ADDR_W-1:0] exp_maint_wr_addr;
+  logic [HEAVY_W-1:0] heavy_maint_rd_data;
+  logic [      127:0] light_maint_rd_data;
+  logic [       95:0] light_lost0;
+  logic [       95:0] light_lost1;
+  logic [       95:0] light_rounding;
+  logic [        1:0] tally_clear;
+  logic [        3:0] m_axi_awid;
+  logic [       63:0] m_axi_awaddr;
+  logic [        7:0] m_axi_awlen;
+  logic [        2:0] m_axi_awsize;
+  logic [        1:0] m_axi_awburst;
+  logic               m_axi_awlock;
+  logic [        3:0] m_axi_awcache;
+  logic [        2:0] m_axi_awprot;
+  logic               m_axi_awvalid;
+  logic               m_axi_awready;
+  logic [      511:0] m_axi_wdata;
+  logic [       63:0] m_axi_wstrb;
+  logic               m_axi_wlast;
+  logic               m_axi_wvalid;
+  logic               m_axi_wready;
+  logic [        3:0] m_axi_bid;
+  logic [        1:0] m_axi_bresp;
+  logic               m_axi_bvalid;
+  logic               m_axi_bready;
+  logic               ev_export_done;
+  logic               ev_data_error;
+  logic               ev_comp_error;
+  logic [       31:0] fail_epoch;
+  logic [       15:0] fail_slot;
+  logic               stat_exported;
+  logic               stat_dropped;
+  logic               stat_export_error;
 
-  sre_export u_dut (
+  sre_export #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
       .export_start         (export_start),
@@ -157,24 +170,24 @@ module tb_sre_export;
   // ---------------------------------------------------------------------------
   // Fake bank behind the maintenance channel
   // ---------------------------------------------------------------------------
-  logic [ 255:0] heavy_mem       [         2] [4][HEAVY_DEPTH];
-  logic [  63:0] light_mem       [         2] [2][LIGHT_DEPTH];
-  logic [  47:0] lost0_tally     [         2];
-  logic [  47:0] lost1_tally     [         2];
-  logic [  47:0] rounding_tally  [         2];
+  logic [      255:0] heavy_mem       [         2] [HEAVY_TABLES][HEAVY_DEPTH];
+  logic [       63:0] light_mem       [         2] [           2][LIGHT_DEPTH];
+  logic [       47:0] lost0_tally     [         2];
+  logic [       47:0] lost1_tally     [         2];
+  logic [       47:0] rounding_tally  [         2];
 
-  logic [1023:0] heavy_pipe      [RD_LATENCY];
-  logic [ 127:0] light_pipe      [RD_LATENCY];
-  logic          heavy_pipe_valid[RD_LATENCY];
-  logic          light_pipe_valid[RD_LATENCY];
+  logic [HEAVY_W-1:0] heavy_pipe      [RD_LATENCY];
+  logic [      127:0] light_pipe      [RD_LATENCY];
+  logic               heavy_pipe_valid[RD_LATENCY];
+  logic               light_pipe_valid[RD_LATENCY];
 
   // Outside its one valid cycle the read data is noise, so a capture in the
   // wrong cycle shows up as a data mismatch.
   always @(posedge clk) begin
-    logic [1023:0] heavy_word;
-    logic [ 127:0] light_word;
-    for (int t = 0; t < 4; t++) begin
-      heavy_word[256*t+:256] = heavy_mem[exp_maint_bank][t][exp_maint_rd_addr[10:0]];
+    logic [HEAVY_W-1:0] heavy_word;
+    logic [      127:0] light_word;
+    for (int t = 0; t < HEAVY_TABLES; t++) begin
+      heavy_word[256*t+:256] = heavy_mem[exp_maint_bank][t][exp_maint_rd_addr[HEAVY_IDX_W-1:0]];
     end
     light_word = {
       light_mem[exp_maint_bank][1][exp_maint_rd_addr],
@@ -191,8 +204,8 @@ module tb_sre_export;
       light_pipe_valid[s] <= light_pipe_valid[s-1];
     end
     if (rst_n && exp_maint_heavy_wr_en) begin
-      for (int t = 0; t < 4; t++) begin
-        heavy_mem[exp_maint_bank][t][exp_maint_wr_addr[10:0]] <= '0;
+      for (int t = 0; t < HEAVY_TABLES; t++) begin
+        heavy_mem[exp_maint_bank][t][exp_maint_wr_addr[HEAVY_IDX_W-1:0]] <= '0;
       end
     end
     if (rst_n && exp_maint_light_wr_en) begin
@@ -210,7 +223,7 @@ module tb_sre_export;
 
   always_comb begin
     heavy_maint_rd_data = heavy_pipe_valid[RD_LATENCY-1] ? heavy_pipe[RD_LATENCY-1] :
-        {32{$urandom()}};
+        {(HEAVY_W / 32) {$urandom()}};
     light_maint_rd_data = light_pipe_valid[RD_LATENCY-1] ? light_pipe[RD_LATENCY-1] :
         {4{$urandom()}};
   end
@@ -228,6 +241,10 @@ module tb_sre_export;
   int unsigned             b_delay_min = 0;
   int unsigned             data_error_pct = 0;
   logic                    comp_error_next = 1'b0;
+  logic                    ready_masks_on = 1'b0;
+  logic            [ 15:0] aw_ready_mask = '1;
+  logic            [ 15:0] w_ready_mask = '1;
+  int unsigned             burst_faults;
 
   logic            [511:0] host_mem               [longint unsigned];
   int unsigned             host_writes            [longint unsigned];
@@ -266,10 +283,19 @@ module tb_sre_export;
       now           <= 0;
     end else begin
       now <= now + 1;
-      m_axi_awready <= $urandom_range(99) < aw_ready_pct;
-      m_axi_wready <= $urandom_range(99) < w_ready_pct;
+      if (ready_masks_on) begin
+        m_axi_awready <= aw_ready_mask[4'(now)];
+        m_axi_wready  <= w_ready_mask[4'(now)];
+      end else begin
+        m_axi_awready <= $urandom_range(99) < aw_ready_pct;
+        m_axi_wready  <= $urandom_range(99) < w_ready_pct;
+      end
       if (m_axi_awvalid && m_axi_awready) begin
         aw_q.push_back('{addr: m_axi_awaddr, len: 32'(m_axi_awlen) + 1});
+        if (m_axi_awaddr[5:0] != 0 || 32'(m_axi_awlen) + 1 > 64 ||
+            32'(m_axi_awaddr[11:0]) + 64 * (32'(m_axi_awlen) + 1) > 4096) begin
+          burst_faults++;
+        end
       end
       if (m_axi_wvalid && m_axi_wready) begin
         w_q.push_back({m_axi_wlast, m_axi_wdata});
@@ -327,6 +353,21 @@ module tb_sre_export;
   assign m_axi_bid = 4'd0;
 
   // ---------------------------------------------------------------------------
+  // Writer skid buffers
+  // ---------------------------------------------------------------------------
+  int unsigned w_skid_drains = 0;
+  int unsigned aw_skid_drains = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      w_skid_drains <= w_skid_drains +
+          32'(u_dut.u_writer.u_w.skid_valid_reg && m_axi_wvalid && m_axi_wready);
+      aw_skid_drains <= aw_skid_drains +
+          32'(u_dut.u_writer.u_aw.skid_valid_reg && m_axi_awvalid && m_axi_awready);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Event counters
   // ---------------------------------------------------------------------------
   int unsigned n_done;
@@ -365,6 +406,7 @@ module tb_sre_export;
     data_errors_sent = 0;
     errors_sent      = 0;
     beats_written    = 0;
+    burst_faults     = 0;
     error_beats.delete();
     host_writes.delete();
   endtask
@@ -372,9 +414,9 @@ module tb_sre_export;
   // ---------------------------------------------------------------------------
   // Bank contents
   // ---------------------------------------------------------------------------
-  logic [255:0] heavy_snap[4][HEAVY_DEPTH];
+  logic [255:0] heavy_snap[HEAVY_TABLES][HEAVY_DEPTH];
   logic [63:0] light_snap[2][LIGHT_DEPTH];
-  logic [255:0] other_heavy_snap[4][HEAVY_DEPTH];
+  logic [255:0] other_heavy_snap[HEAVY_TABLES][HEAVY_DEPTH];
   logic [63:0] other_light_snap[2][LIGHT_DEPTH];
   logic [47:0] lost0_snap;
   logic [47:0] lost1_snap;
@@ -390,7 +432,7 @@ module tb_sre_export;
 
   task automatic fill_bank(input int bank, input int zero_pct);
     for (int b = 0; b < HEAVY_DEPTH; b++) begin
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < HEAVY_TABLES; t++) begin
         heavy_mem[bank][t][b] = {8{$urandom()}};
         if ($urandom_range(9) == 0) begin
           heavy_mem[bank][t][b] = '0;
@@ -408,7 +450,7 @@ module tb_sre_export;
 
   task automatic snapshot(input int bank);
     for (int b = 0; b < HEAVY_DEPTH; b++) begin
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < HEAVY_TABLES; t++) begin
         heavy_snap[t][b]       = heavy_mem[bank][t][b];
         other_heavy_snap[t][b] = heavy_mem[1-bank][t][b];
       end
@@ -500,9 +542,9 @@ module tb_sre_export;
     comp_addr = (comp_base & ~64'h3F) + 64 * longint'(slot);
 
     for (int b = 0; b < HEAVY_DEPTH; b++) begin
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < HEAVY_TABLES; t++) begin
         longint offset;
-        offset = longint'(32 * (4 * b)) + longint'(32 * t);
+        offset = longint'(32 * HEAVY_TABLES * b) + longint'(32 * t);
         check_beat_half(slot_addr + offset, heavy_snap[t][b], $sformatf("heavy b%0d t%0d", b, t));
       end
     end
@@ -527,23 +569,23 @@ module tb_sre_export;
       zero1 += zero_counters(light_snap[1][a], h.count_mode);
     end
 
-    expected          = '0;
-    expected[31:0]    = h.epoch;
-    expected[47:32]   = h.generation;
-    expected[49:48]   = h.key_mode;
-    expected[50]      = h.count_mode;
-    expected[53:51]   = h.lambda_log2;
-    expected[56]      = light;
-    expected[57]      = data_errors_sent != 0;
-    expected[80:64]   = 17'(zero0);
-    expected[112:96]  = 17'(zero1);
-    expected[159:128] = h.records;
-    expected[191:160] = h.filtered;
-    expected[223:192] = h.evictions;
-    expected[303:256] = h.bytes;
-    expected[367:320] = lost0_snap;
-    expected[431:384] = lost1_snap;
-    expected[495:448] = rounding_snap;
+    expected             = '0;
+    expected[31:0]       = h.epoch;
+    expected[47:32]      = h.generation;
+    expected[49:48]      = h.key_mode;
+    expected[50]         = h.count_mode;
+    expected[53:51]      = h.lambda_log2;
+    expected[56]         = light;
+    expected[57]         = data_errors_sent != 0;
+    expected[64+:ZERO_W] = ZERO_W'(zero0);
+    expected[96+:ZERO_W] = ZERO_W'(zero1);
+    expected[159:128]    = h.records;
+    expected[191:160]    = h.filtered;
+    expected[223:192]    = h.evictions;
+    expected[303:256]    = h.bytes;
+    expected[367:320]    = lost0_snap;
+    expected[431:384]    = lost1_snap;
+    expected[495:448]    = rounding_snap;
     checks++;
     if (expect_comp_error) begin
       if (host_mem.exists(comp_addr) && host_mem[comp_addr][31:0] == h.epoch) begin
@@ -560,10 +602,13 @@ module tb_sre_export;
            ));
     end
 
-    expected_beats = 4096 + (light ? 2048 : 0) + 1;
+    expected_beats = HEAVY_BEATS + (light ? LIGHT_BEATS : 0) + 1;
     checks++;
     if (beats_written != expected_beats) begin
       fail($sformatf("%0d beats written, expected %0d", beats_written, expected_beats));
+    end
+    if (burst_faults != 0) begin
+      fail($sformatf("%0d bursts unaligned, over 64 beats or across 4 KiB", burst_faults));
     end
     foreach (host_writes[a]) begin
       if (host_writes[a] != 1) begin
@@ -586,7 +631,7 @@ module tb_sre_export;
     int dirty = 0;
     int touched = 0;
     for (int b = 0; b < HEAVY_DEPTH; b++) begin
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < HEAVY_TABLES; t++) begin
         dirty += (heavy_mem[h.bank][t][b] != '0);
         touched += (heavy_mem[1-h.bank][t][b] !== other_heavy_snap[t][b]);
       end
@@ -876,7 +921,7 @@ module tb_sre_export;
       h = random_handover(0);
       set_memory(80, 80, 20, 0);
       pulse_start(h);
-      repeat (3000 + $urandom_range(500)) @(posedge clk);
+      repeat (LIGHT_DEPTH * 3 / 8 + $urandom_range(LIGHT_DEPTH / 16)) @(posedge clk);
       rst_n <= 1'b0;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
@@ -904,6 +949,34 @@ module tb_sre_export;
       free_all_slots();
     end
 
+    // One WREADY low cycle in four while W streams leaves the next beat in
+    // the skid register, and it drains in the following cycle. AWREADY low
+    // for eight cycles in sixteen does the same to the burst issued second.
+    begin
+      int unsigned w_before;
+      int unsigned aw_before;
+      w_before  = w_skid_drains;
+      aw_before = aw_skid_drains;
+      set_memory(100, 100, 0, 0);
+      w_ready_mask   = 16'b0111_0111_0111_0111;
+      aw_ready_mask  = 16'b0000_0000_1111_1111;
+      ready_masks_on = 1'b1;
+      run_export(0, 1'b1, 1'b0, cycles);
+      ready_masks_on = 1'b0;
+      $display(
+          "export with patterned ready: %0d cycles, skid drained while full %0d times on W, %0d on AW",
+          cycles, w_skid_drains - w_before, aw_skid_drains - aw_before);
+      // A slot of a few beats can slip through the pattern unstalled
+      if (HEAVY_BEATS >= 64) begin
+        checks++;
+        if (w_skid_drains == w_before) fail("W skid buffer never drained while full");
+        if (aw_skid_drains == aw_before) fail("AW skid buffer never drained while full");
+      end
+      free_all_slots();
+    end
+
+    $display("writer skid buffers drained while full: %0d times on W, %0d on AW in the whole test",
+             w_skid_drains, aw_skid_drains);
     $display("tb_sre_export: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
