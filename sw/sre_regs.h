@@ -28,6 +28,7 @@
 #define SRE_REG_CFG_EPOCH_LEN        0x024u
 #define SRE_REG_ACT_MODE             0x028u
 #define SRE_REG_ACT_EPOCH_LEN        0x02Cu
+#define SRE_REG_GEOMETRY             0x030u
 #define SRE_REG_SLOT_BASE_LO         0x040u
 #define SRE_REG_SLOT_BASE_HI         0x044u
 #define SRE_REG_SLOT_STRIDE          0x048u
@@ -45,14 +46,30 @@
 #define SRE_REG_CLOSED_BYTES_HI      0x080u
 #define SRE_REG_CNT_BASE             0x100u
 #define SRE_REG_MATRIX_BASE          0x400u
+/* last matrix word of the default size (76 columns) */
 #define SRE_REG_MATRIX_LAST          0x8BCu
 
 /* counter n: low word first, which latches the high word (bits 47:32) */
 #define SRE_REG_CNT_LO(n)            (SRE_REG_CNT_BASE + 8u * (unsigned)(n))
 #define SRE_REG_CNT_HI(n)            (SRE_REG_CNT_BASE + 8u * (unsigned)(n) + 4u)
 
-/* matrix column c (0 to 75), word w (0 to 3) holds key bits 32w+31 to 32w */
+/* matrix column c (0 to 75 at the default size), word w (0 to 3) holds key
+ * bits 32w+31 to 32w */
 #define SRE_REG_MATRIX(c, w)         (SRE_REG_MATRIX_BASE + 16u * (unsigned)(c) + 4u * (unsigned)(w))
+
+/* -----------------------------------------------------------------------------
+ * GEOMETRY
+ * -----------------------------------------------------------------------------
+ */
+#define SRE_GEO_TABLES(g)            ((unsigned)(g) & 0xFFu)
+#define SRE_GEO_DEPTH_LOG2(g)        (((unsigned)(g) >> 8) & 0xFFu)
+#define SRE_GEO_LIGHT_LOG2(g)        (((unsigned)(g) >> 16) & 0xFFu)
+/* geometry of the default size: 4 sub-tables of 2^11 buckets, 2^16 counters */
+#define SRE_GEOMETRY_DEFAULT         0x00100B04u
+
+/* hash columns of a geometry, four matrix words each */
+#define SRE_GEO_HASH_COLS(g) \
+  (SRE_GEO_TABLES(g) * SRE_GEO_DEPTH_LOG2(g) + 2u * SRE_GEO_LIGHT_LOG2(g))
 
 /* -----------------------------------------------------------------------------
  * CTRL

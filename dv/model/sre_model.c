@@ -15,7 +15,6 @@
 #define REG_CFG_EPOCH_LEN  0x024u
 #define REG_RING_COUNT     0x04Cu
 #define REG_MATRIX_BASE    0x400u
-#define REG_MATRIX_LAST    0x8BCu
 
 #define CTRL_ARM           0x2u
 #define CTRL_EXPORT_EN     0x4u
@@ -32,9 +31,8 @@
 #define LAMBDA_LOG2_MIN    1u
 #define LAMBDA_LOG2_MAX    5u
 #define LAMBDA_LOG2_RESET  3u
-#define HEAVY_INDEX_W      11
-#define LIGHT_INDEX_W      16
-#define LIGHT_COLUMN_BASE  44
+#define BEAT_BYTES         64u
+#define BUCKET_BYTES       32u
 
 enum { COUNT_PACKETS = 0, COUNT_BYTES = 1 };
 
@@ -89,6 +87,12 @@ static struct {
   uint64_t counter[SRE_MODEL_COUNTERS];
   uint64_t errors;
 } model;
+
+// kept across resets, like the parameters of the design
+static struct sre_model_geometry size = {
+    SRE_MODEL_TABLES, SRE_MODEL_BUCKETS, SRE_MODEL_COUNTERS_MAX, 11,
+    16, SRE_MODEL_LIGHT_WORDS, SRE_MODEL_COLUMNS, SRE_MODEL_HEAVY_BEATS,
+    SRE_MODEL_LIGHT_BEATS, SRE_MODEL_SLOT_BEATS};
 
 // -----------------------------------------------------------------------------
 // Bit vectors
@@ -146,6 +150,49 @@ static int parity64(uint64_t value)
   return __builtin_parityll(value);
 }
 
+static unsigned log2_exact(unsigned value)
+{
+  unsigned bits = 0;
+
+  while ((1u << bits) < value) {
+    bits++;
+  }
+  return (1u << bits) == value ? bits : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Sizes
+// -----------------------------------------------------------------------------
+void sre_model_init(int tables, int depth, int counters)
+{
+  unsigned heavy_bits = depth > 0 ? log2_exact((unsigned)depth) : 0;
+  unsigned light_bits = counters > 0 ? log2_exact((unsigned)counters) : 0;
+
+  if ((tables != 2 && tables != 4) || heavy_bits < 2 || depth > SRE_MODEL_BUCKETS ||
+      light_bits < 6 || counters > SRE_MODEL_COUNTERS_MAX || counters < 8 * depth) {
+    fprintf(stderr, "sre_model: %d sub-tables of %d buckets and %d light counters\n", tables,
+            depth, counters);
+    sre_model_error("unsupported size, the previous one is kept", size.tables);
+    return;
+  }
+  size.tables = (unsigned)tables;
+  size.depth = (unsigned)depth;
+  size.counters = (unsigned)counters;
+  size.heavy_bits = heavy_bits;
+  size.light_bits = light_bits;
+  size.light_words = (unsigned)counters / 8;
+  size.columns = size.tables * heavy_bits + SRE_MODEL_ROWS * light_bits;
+  size.heavy_beats = BUCKET_BYTES * size.tables * size.depth / BEAT_BYTES;
+  size.light_beats = SRE_MODEL_ROWS * size.counters / BEAT_BYTES;
+  size.slot_beats = size.heavy_beats + size.light_beats;
+  sre_model_reset();
+}
+
+void sre_model_geometry(struct sre_model_geometry *geometry)
+{
+  *geometry = size;
+}
+
 // -----------------------------------------------------------------------------
 // Configuration
 // -----------------------------------------------------------------------------
@@ -160,7 +207,7 @@ static void bank_load_config(struct bank *bank, const struct sre_model_config *c
   unsigned c;
 
   bank->config = *config;
-  for (c = 0; c < SRE_MODEL_COLUMNS; c++) {
+  for (c = 0; c < size.columns; c++) {
     bank->column[c][0] = (uint64_t)config->matrix[c][1] << 32 | config->matrix[c][0];
     bank->column[c][1] = (uint64_t)config->matrix[c][3] << 32 | config->matrix[c][2];
   }
@@ -297,13 +344,14 @@ static void hash_key(const struct bank *bank, const uint32_t key[4],
 {
   uint64_t low = (uint64_t)key[1] << 32 | key[0];
   uint64_t high = (uint64_t)key[3] << 32 | key[2];
+  unsigned light_base = size.tables * size.heavy_bits;
   unsigned t, r;
 
   for (t = 0; t < SRE_MODEL_TABLES; t++) {
-    heavy[t] = hash_index(bank, low, high, HEAVY_INDEX_W * t, HEAVY_INDEX_W);
+    heavy[t] = t < size.tables ? hash_index(bank, low, high, size.heavy_bits * t, size.heavy_bits) : 0;
   }
   for (r = 0; r < SRE_MODEL_ROWS; r++) {
-    light[r] = hash_index(bank, low, high, LIGHT_COLUMN_BASE + LIGHT_INDEX_W * r, LIGHT_INDEX_W);
+    light[r] = hash_index(bank, low, high, light_base + size.light_bits * r, size.light_bits);
   }
 }
 
@@ -387,7 +435,7 @@ static struct sre_model_bucket *heavy_match(struct bank *bank, const uint32_t ke
 {
   unsigned t;
 
-  for (t = 0; t < SRE_MODEL_TABLES; t++) {
+  for (t = 0; t < size.tables; t++) {
     struct sre_model_bucket *bucket = &bank->heavy[t][heavy[t]];
     if (bucket->valid && key_equal(bucket->key, key)) {
       return bucket;
@@ -433,7 +481,7 @@ static void heavy_update(struct bank *bank, const uint32_t key[4],
 
   // install, flagged behind a flagged lower bucket
   flagged = 0;
-  for (t = 0; t < SRE_MODEL_TABLES; t++) {
+  for (t = 0; t < size.tables; t++) {
     bucket = &bank->heavy[t][heavy[t]];
     if (!bucket->valid) {
       heavy_install(bucket, key, light, increment, flagged);
@@ -444,7 +492,7 @@ static void heavy_update(struct bank *bank, const uint32_t key[4],
 
   // charge
   smallest = &bank->heavy[0][heavy[0]];
-  for (t = 1; t < SRE_MODEL_TABLES; t++) {
+  for (t = 1; t < size.tables; t++) {
     bucket = &bank->heavy[t][heavy[t]];
     if (bucket->vote_plus < smallest->vote_plus) {
       smallest = bucket;
@@ -507,7 +555,7 @@ void sre_model_csr_write(unsigned int addr, unsigned int data)
   } else if (addr == REG_CFG_EPOCH_LEN) {
     model.shadow.epoch_length = data;
     model.armed = 0;
-  } else if (addr >= REG_MATRIX_BASE && addr <= REG_MATRIX_LAST) {
+  } else if (addr >= REG_MATRIX_BASE && addr < REG_MATRIX_BASE + 16u * size.columns) {
     unsigned offset = addr - REG_MATRIX_BASE;
     model.shadow.matrix[offset >> 4][(offset >> 2) & 3u] = data;
     model.armed = 0;
@@ -693,7 +741,7 @@ int sre_model_bucket_get(unsigned epoch, unsigned table, unsigned index,
 {
   struct bank *bank = bank_find(epoch);
 
-  if (bank == NULL || table >= SRE_MODEL_TABLES || index >= SRE_MODEL_BUCKETS) {
+  if (bank == NULL || table >= size.tables || index >= size.depth) {
     return -1;
   }
   *bucket = bank->heavy[table][index];
@@ -704,7 +752,7 @@ int sre_model_light_counter(unsigned epoch, unsigned row, unsigned index, unsign
 {
   struct bank *bank = bank_find(epoch);
 
-  if (bank == NULL || row >= SRE_MODEL_ROWS || index > 0xFFFFu) {
+  if (bank == NULL || row >= SRE_MODEL_ROWS || index >= size.counters) {
     return -1;
   }
   *value = (unsigned)counter_read(bank, row, index);
@@ -736,7 +784,7 @@ int sre_model_light_word(unsigned epoch, unsigned row, unsigned word, uint64_t *
 {
   struct bank *bank = bank_find(epoch);
 
-  if (bank == NULL || row >= SRE_MODEL_ROWS || word >= SRE_MODEL_LIGHT_WORDS) {
+  if (bank == NULL || row >= SRE_MODEL_ROWS || word >= size.light_words) {
     return -1;
   }
   *value = bank->light[row][word];
@@ -758,7 +806,32 @@ void sre_model_debug_set_bucket(unsigned table, unsigned index,
                                 const struct sre_model_bucket *bucket)
 {
   model_start();
-  if (table < SRE_MODEL_TABLES && index < SRE_MODEL_BUCKETS) {
+  if (table < size.tables && index < size.depth) {
     model.active->heavy[table][index] = *bucket;
   }
+}
+
+void sre_model_bucket_write(unsigned int table, unsigned int index, const svBitVecVal *word)
+{
+  struct sre_model_bucket bucket;
+  unsigned i;
+
+  model_start();
+  if (table >= size.tables || index >= size.depth) {
+    sre_model_error("bucket write outside the heavy part", table << 16 | index);
+    return;
+  }
+  memset(&bucket, 0, sizeof(bucket));
+  if (sre_model_field_get(word, 201, 1)) {
+    for (i = 0; i < 4; i++) {
+      bucket.key[i] = word[i];
+    }
+    bucket.vote_plus = sre_model_field_get(word, 128, 36);
+    bucket.vote_minus = sre_model_field_get(word, 164, 36);
+    bucket.flag = (int)sre_model_field_get(word, 200, 1);
+    bucket.valid = 1;
+    bucket.light_index[0] = (uint16_t)sre_model_field_get(word, 202, 16);
+    bucket.light_index[1] = (uint16_t)sre_model_field_get(word, 218, 16);
+  }
+  model.active->heavy[table][index] = bucket;
 }

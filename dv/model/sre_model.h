@@ -23,8 +23,11 @@ extern "C" {
 // -----------------------------------------------------------------------------
 // Sizes and limits
 // -----------------------------------------------------------------------------
+// Array bounds at the default size, which is also the largest. The size in
+// use is set at run time by sre_model_init.
 #define SRE_MODEL_TABLES       4
 #define SRE_MODEL_BUCKETS      2048
+#define SRE_MODEL_COUNTERS_MAX 65536
 #define SRE_MODEL_ROWS         2
 #define SRE_MODEL_LIGHT_WORDS  8192
 #define SRE_MODEL_COLUMNS      76
@@ -42,6 +45,7 @@ extern "C" {
 // -----------------------------------------------------------------------------
 // DPI-C imports
 // -----------------------------------------------------------------------------
+void sre_model_init(int tables, int depth, int counters);
 void sre_model_reset(void);
 void sre_model_csr_write(unsigned int addr, unsigned int data);
 void sre_model_record(const svBitVecVal *rec);
@@ -52,6 +56,7 @@ void sre_model_epoch_completion(unsigned int epoch, int light_enable, svBitVecVa
 void sre_model_epoch_beat(unsigned int epoch, unsigned int beat, svBitVecVal *data);
 void sre_model_epoch_free(unsigned int epoch);
 unsigned long long sre_model_counter(int n);
+void sre_model_bucket_write(unsigned int table, unsigned int index, const svBitVecVal *word);
 
 void sre_truth_reset(void);
 void sre_truth_record(const svBitVecVal *rec, int key_mode, int count_mode);
@@ -62,6 +67,19 @@ unsigned long long sre_truth_count(const svBitVecVal *key);
 // -----------------------------------------------------------------------------
 // C-side views
 // -----------------------------------------------------------------------------
+struct sre_model_geometry {
+  unsigned tables;
+  unsigned depth;
+  unsigned counters;
+  unsigned heavy_bits;
+  unsigned light_bits;
+  unsigned light_words;             // per row
+  unsigned columns;
+  unsigned heavy_beats;
+  unsigned light_beats;
+  unsigned slot_beats;
+};
+
 struct sre_model_bucket {
   uint32_t key[4];
   uint64_t vote_plus;
@@ -91,6 +109,9 @@ struct sre_model_epoch_info {
   uint64_t lost[SRE_MODEL_ROWS];
   uint64_t rounding;
 };
+
+// Size in use, the default one until sre_model_init is called
+void sre_model_geometry(struct sre_model_geometry *geometry);
 
 // Bit field of a vector, bit 0 in the lowest bit of word 0 (width up to 64)
 uint64_t sre_model_field_get(const svBitVecVal *vector, unsigned lsb, unsigned width);
@@ -126,8 +147,8 @@ int sre_model_epoch_info(unsigned epoch, struct sre_model_epoch_info *info);
 // modulo 2^48 and may be null.
 int sre_model_sum_check(unsigned epoch, uint64_t difference[SRE_MODEL_ROWS]);
 
-// Same check on an exported image: the completion record and all 6144 beats of
-// the slot, beat n at slot[16 n]. The packet total is records minus filtered.
+// Same check on an exported image: the completion record and every beat of the
+// slot, beat n at slot[16 n]. The packet total is records minus filtered.
 int sre_model_sum_check_image(const svBitVecVal *comp, const svBitVecVal *slot,
                               uint64_t difference[SRE_MODEL_ROWS]);
 

@@ -7,6 +7,12 @@
 // ---------------------------------------------------------------------------
 // Reference model
 // ---------------------------------------------------------------------------
+// sizes of the design (sub-tables, buckets per sub-table, light counters per
+// row), then a reset; the default size holds until the first call
+import "DPI-C" function void sre_model_init(input int tables,
+                                            input int depth,
+                                            input int counters);
+
 // state after reset: default configuration, epoch 0, both banks empty
 import "DPI-C" function void sre_model_reset();
 
@@ -32,7 +38,8 @@ import "DPI-C" function void sre_model_epoch_completion(input int unsigned epoch
                                                         input int light_enable,
                                                         output bit [511:0] comp);
 
-// beat of a closed epoch's slot: 0 to 4095 heavy, 4096 to 6143 light
+// beat of a closed epoch's slot, heavy area first (4096 beats at the default
+// size), then the light area (2048 beats)
 import "DPI-C" function void sre_model_epoch_beat(input int unsigned epoch,
                                                   input int unsigned beat,
                                                   output bit [511:0] data);
@@ -42,6 +49,12 @@ import "DPI-C" function void sre_model_epoch_free(input int unsigned epoch);
 
 // event counter n of the register map (0 to 5 kept by the model)
 import "DPI-C" function longint unsigned sre_model_counter(input int n);
+
+// one 256-bit bucket word written into the active bank, the same word the
+// testbench has preloaded into the design
+import "DPI-C" function void sre_model_bucket_write(input int unsigned table_number,
+                                                    input int unsigned index,
+                                                    input bit [255:0] word);
 
 // ---------------------------------------------------------------------------
 // Exact ground truth

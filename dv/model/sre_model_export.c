@@ -57,12 +57,14 @@ static unsigned counter_width(unsigned count_mode)
 // zero counters of one row, 8-bit or 16-bit by count mode
 static unsigned zero_count(unsigned epoch, unsigned row, unsigned count_mode)
 {
+  struct sre_model_geometry size;
   unsigned width = counter_width(count_mode);
   uint64_t mask = (UINT64_C(1) << width) - 1;
   unsigned count = 0;
   unsigned w, shift;
 
-  for (w = 0; w < SRE_MODEL_LIGHT_WORDS; w++) {
+  sre_model_geometry(&size);
+  for (w = 0; w < size.light_words; w++) {
     uint64_t word = 0;
     sre_model_light_word(epoch, row, w, &word);
     for (shift = 0; shift < 64; shift += width) {
@@ -125,34 +127,36 @@ void sre_model_epoch_completion(unsigned int epoch, int light_enable, svBitVecVa
 
 void sre_model_epoch_beat(unsigned int epoch, unsigned int beat, svBitVecVal *data)
 {
+  struct sre_model_geometry size;
   struct sre_model_epoch_info info;
   struct sre_model_bucket bucket;
   unsigned i;
 
+  sre_model_geometry(&size);
   if (sre_model_epoch_info(epoch, &info) != 0) {
     sre_model_error("beat of an epoch that is not kept", epoch);
     clear_beat(data, 0xFFFFFFFFu);
     return;
   }
-  if (beat >= SRE_MODEL_SLOT_BEATS) {
+  if (beat >= size.slot_beats) {
     sre_model_error("beat outside the slot", beat);
     clear_beat(data, 0xFFFFFFFFu);
     return;
   }
   clear_beat(data, 0);
 
-  // heavy area: entry 4 b + t, two entries a beat
-  if (beat < SRE_MODEL_HEAVY_BEATS) {
+  // heavy area: entry T b + t, two entries a beat
+  if (beat < size.heavy_beats) {
     for (i = 0; i < 2; i++) {
       unsigned entry = 2 * beat + i;
-      sre_model_bucket_get(epoch, entry & 3, entry >> 2, &bucket);
+      sre_model_bucket_get(epoch, entry % size.tables, entry / size.tables, &bucket);
       pack_bucket(&bucket, &data[BKT_WORDS * i]);
     }
     return;
   }
 
   // light area: blocks of eight words, row 0 then row 1
-  beat -= SRE_MODEL_HEAVY_BEATS;
+  beat -= size.heavy_beats;
   for (i = 0; i < 8; i++) {
     uint64_t word = 0;
     sre_model_light_word(epoch, beat & 1, 8 * (beat >> 1) + i, &word);
@@ -189,6 +193,7 @@ static int sum_compare(const uint64_t counters[SRE_MODEL_ROWS],
 
 int sre_model_sum_check(unsigned epoch, uint64_t difference[SRE_MODEL_ROWS])
 {
+  struct sre_model_geometry size;
   struct sre_model_epoch_info info;
   struct sre_model_bucket bucket;
   uint64_t counters[SRE_MODEL_ROWS] = {0, 0};
@@ -196,11 +201,12 @@ int sre_model_sum_check(unsigned epoch, uint64_t difference[SRE_MODEL_ROWS])
   unsigned step;
   unsigned t, b, r, i;
 
+  sre_model_geometry(&size);
   if (sre_model_epoch_info(epoch, &info) != 0) {
     return -1;
   }
-  for (t = 0; t < SRE_MODEL_TABLES; t++) {
-    for (b = 0; b < SRE_MODEL_BUCKETS; b++) {
+  for (t = 0; t < size.tables; t++) {
+    for (b = 0; b < size.depth; b++) {
       sre_model_bucket_get(epoch, t, b, &bucket);
       if (bucket.valid) {
         vote_plus += bucket.vote_plus;
@@ -211,7 +217,7 @@ int sre_model_sum_check(unsigned epoch, uint64_t difference[SRE_MODEL_ROWS])
   // one index of each fused pair in byte mode
   step = info.config.count_mode ? 2 : 1;
   for (r = 0; r < SRE_MODEL_ROWS; r++) {
-    for (i = 0; i < 65536; i += step) {
+    for (i = 0; i < size.counters; i += step) {
       unsigned value = 0;
       sre_model_light_counter(epoch, r, i, &value);
       counters[r] += value;
@@ -225,6 +231,7 @@ int sre_model_sum_check(unsigned epoch, uint64_t difference[SRE_MODEL_ROWS])
 int sre_model_sum_check_image(const svBitVecVal *comp, const svBitVecVal *slot,
                               uint64_t difference[SRE_MODEL_ROWS])
 {
+  struct sre_model_geometry size;
   unsigned count_mode = (unsigned)sre_model_field_get(comp, CMP_COUNT_MODE, 1);
   unsigned width = counter_width(count_mode);
   uint64_t counters[SRE_MODEL_ROWS] = {0, 0};
@@ -233,14 +240,15 @@ int sre_model_sum_check_image(const svBitVecVal *comp, const svBitVecVal *slot,
   uint64_t total;
   unsigned beat, entry, bit;
 
-  for (entry = 0; entry < 2 * SRE_MODEL_HEAVY_BEATS; entry++) {
+  sre_model_geometry(&size);
+  for (entry = 0; entry < 2 * size.heavy_beats; entry++) {
     const svBitVecVal *word = &slot[BKT_WORDS * entry];
     if (sre_model_field_get(word, BKT_VALID, 1)) {
       vote_plus += sre_model_field_get(word, BKT_VPLUS, VOTE_W);
     }
   }
-  for (beat = 0; beat < SRE_MODEL_LIGHT_BEATS; beat++) {
-    const svBitVecVal *data = &slot[SRE_MODEL_BEAT_WORDS * (SRE_MODEL_HEAVY_BEATS + beat)];
+  for (beat = 0; beat < size.light_beats; beat++) {
+    const svBitVecVal *data = &slot[SRE_MODEL_BEAT_WORDS * (size.heavy_beats + beat)];
     for (bit = 0; bit < BEAT_BITS; bit += width) {
       counters[beat & 1] += sre_model_field_get(data, bit, width);
     }

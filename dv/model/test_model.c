@@ -214,9 +214,11 @@ static uint64_t comp_field48(const uint32_t *comp, unsigned word)
 
 static void slot_of(unsigned epoch, uint32_t *slot)
 {
+  struct sre_model_geometry size;
   unsigned beat;
 
-  for (beat = 0; beat < SRE_MODEL_SLOT_BEATS; beat++) {
+  sre_model_geometry(&size);
+  for (beat = 0; beat < size.slot_beats; beat++) {
     sre_model_epoch_beat(epoch, beat, &slot[SRE_MODEL_BEAT_WORDS * beat]);
   }
 }
@@ -1215,11 +1217,19 @@ static uint64_t random_next(void)
   return random_state;
 }
 
+static struct sre_model_geometry geometry(void)
+{
+  struct sre_model_geometry size;
+
+  sre_model_geometry(&size);
+  return size;
+}
+
 static void random_matrices(void)
 {
   unsigned c;
 
-  for (c = 0; c < SRE_MODEL_COLUMNS; c++) {
+  for (c = 0; c < geometry().columns; c++) {
     uint64_t low = random_next();
     uint64_t high = random_next();
     set_column(c, (uint32_t)low, (uint32_t)(low >> 32), (uint32_t)high, (uint32_t)(high >> 32));
@@ -1239,14 +1249,15 @@ static struct record random_flow_record(unsigned flow, unsigned length)
 // and no key owns two entries
 static void check_placement(unsigned epoch)
 {
+  struct sre_model_geometry size = geometry();
   unsigned t, b, u;
   unsigned heavy[4];
   unsigned light[2];
   unsigned misplaced = 0;
   unsigned doubled = 0;
 
-  for (t = 0; t < SRE_MODEL_TABLES; t++) {
-    for (b = 0; b < SRE_MODEL_BUCKETS; b++) {
+  for (t = 0; t < size.tables; t++) {
+    for (b = 0; b < size.depth; b++) {
       struct sre_model_bucket bucket;
       sre_model_bucket_get(epoch, t, b, &bucket);
       if (!bucket.valid) {
@@ -1257,7 +1268,7 @@ static void check_placement(unsigned epoch)
           light[1] != bucket.light_index[1]) {
         misplaced++;
       }
-      for (u = t + 1; u < SRE_MODEL_TABLES; u++) {
+      for (u = t + 1; u < size.tables; u++) {
         struct sre_model_bucket other;
         sre_model_bucket_get(epoch, u, heavy[u], &other);
         if (other.valid && memcmp(other.key, bucket.key, sizeof(other.key)) == 0) {
@@ -1273,14 +1284,17 @@ static void check_placement(unsigned epoch)
 static unsigned random_run(unsigned count_mode, unsigned lambda_log2, uint64_t seed, unsigned records,
                         unsigned flows, int expect_no_saturation)
 {
+  struct sre_model_geometry size = geometry();
   uint32_t comp[SRE_MODEL_BEAT_WORDS];
-  uint32_t *slot = (uint32_t *)malloc(sizeof(uint32_t) * SLOT_WORDS);
+  uint32_t *slot = (uint32_t *)malloc(sizeof(uint32_t) * SRE_MODEL_BEAT_WORDS * size.slot_beats);
   uint64_t difference[2] = {1, 1};
   uint64_t saturations;
   unsigned epoch;
   unsigned filtered = 0;
   unsigned underestimated = 0;
   unsigned unexplained = 0;
+  unsigned light_word;
+  unsigned vote_word;
   unsigned n;
 
   random_state = seed;
@@ -1342,11 +1356,17 @@ static unsigned random_run(unsigned count_mode, unsigned lambda_log2, uint64_t s
   CHECK_EQ(sre_model_sum_check_image(comp, slot, difference), 0);
   CHECK_EQ(difference[0] | difference[1], 0);
 
-  // a corrupted image must fail the check
-  slot[16 * 5000 + 3] ^= 0x00010000u;
+  // A corrupted image must fail the check: a row 0 counter, then the vote+
+  // of the first valid bucket.
+  light_word = 16 * (size.heavy_beats + 2 * (size.light_beats / 4)) + 3;
+  slot[light_word] ^= 0x00010000u;
   CHECK_EQ(sre_model_sum_check_image(comp, slot, NULL), 1);
-  slot[16 * 5000 + 3] ^= 0x00010000u;
-  slot[16 * 100 + 4] ^= 1u;
+  slot[light_word] ^= 0x00010000u;
+  for (vote_word = 4; vote_word < 16 * size.heavy_beats && !(slot[vote_word + 2] & 0x200u);
+       vote_word += 8) {
+  }
+  CHECK(vote_word < 16 * size.heavy_beats);
+  slot[vote_word] ^= 1u;
   CHECK(sre_model_sum_check_image(comp, slot, NULL) != 0);
   printf("random run count mode %u lambda %u: %u flows, %u evictions, %u underestimated\n",
          count_mode, 1u << lambda_log2, sre_truth_flows(), comp[6], underestimated);
@@ -1364,6 +1384,213 @@ static void test_random(void)
   CHECK_EQ(random_run(1, 3, UINT64_C(0x0123456789ABCDEF), 200000, 30000, 1), 0);
   CHECK_EQ(random_run(0, 5, UINT64_C(0x5EED5EED5EED5EED), 60000, 20000, 1), 0);
   random_run(1, 1, UINT64_C(0xC0FFEE00C0FFEE00), 300000, 100000, 0);
+}
+
+// -----------------------------------------------------------------------------
+// Reduced size
+// -----------------------------------------------------------------------------
+// Two sub-tables of 16 buckets and rows of 256 counters: 24 hash columns (4
+// per heavy index, 8 per light index), a slot of 16 heavy and 8 light beats.
+// Heavy index 0 takes address bits 3:0, heavy index 1 bits 7:4, light index 0
+// bits 15:8 and light index 1 bits 23:16, in source address mode.
+static void test_reduced(void)
+{
+  const uint32_t a = 0x0057A13Cu;
+  const uint32_t b = 0x0000FF5Cu;
+  const uint32_t c = 0x0001203Cu;
+  const uint32_t d = 0x0002403Cu;
+  struct sre_model_geometry size;
+  struct sre_model_config config;
+  struct sre_model_bucket bucket;
+  struct response rsp;
+  uint32_t beat[SRE_MODEL_BEAT_WORDS];
+  uint32_t comp[SRE_MODEL_BEAT_WORDS];
+  uint32_t slot[24 * SRE_MODEL_BEAT_WORDS];
+  uint32_t key[4];
+  unsigned heavy[4];
+  unsigned light[2];
+  unsigned long long errors;
+  uint64_t word;
+  unsigned value;
+  unsigned i, j;
+
+  test_name = "reduced size";
+  sre_model_init(2, 16, 256);
+  size = geometry();
+  CHECK_EQ(size.tables, 2);
+  CHECK_EQ(size.depth, 16);
+  CHECK_EQ(size.counters, 256);
+  CHECK_EQ(size.heavy_bits, 4);
+  CHECK_EQ(size.light_bits, 8);
+  CHECK_EQ(size.light_words, 32);
+  CHECK_EQ(size.columns, 24);
+  CHECK_EQ(size.heavy_beats, 16);
+  CHECK_EQ(size.light_beats, 8);
+  CHECK_EQ(size.slot_beats, 24);
+
+  // matrix registers end with column 23 at 0x57C
+  for (j = 0; j < 8; j++) {
+    set_column(j, 1u << j, 0, 0, 0);
+    set_column(8 + j, 1u << (8 + j), 0, 0, 0);
+    set_column(16 + j, 1u << (16 + j), 0, 0, 0);
+  }
+  set_column(24, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu);
+  sre_model_shadow_config(&config);
+  CHECK_EQ(config.matrix[23][0], 1u << 23);
+  CHECK_EQ(config.matrix[24][0] | config.matrix[24][3], 0);
+  start_epoch(2, 0, 1);
+
+  mapped_key(a, key);
+  sre_model_hash(key, heavy, light);
+  CHECK_EQ(heavy[0], 12);
+  CHECK_EQ(heavy[1], 3);
+  CHECK_EQ(heavy[2] | heavy[3], 0);
+  CHECK_EQ(light[0], 161);
+  CHECK_EQ(light[1], 87);
+
+  // A installs in 0[12], B in 1[5], C in 1[3]; D charges C and then evicts it
+  send_v4_times(a, 60, 3);
+  send_v4(b, 60);
+  send_v4(c, 60);
+  send_v4(d, 60);
+  CHECK_EQ(bucket_of(1, 3).vote_minus, 1);
+  CHECK_EQ(light_counter(0, 64), 1);
+  CHECK_EQ(light_counter(1, 2), 1);
+  send_v4(d, 60);
+  bucket = bucket_of(1, 3);
+  CHECK_EQ(bucket.key[0], d);
+  CHECK_EQ(bucket.flag, 1);
+  CHECK_EQ(bucket.light_index[0], 64);
+  CHECK_EQ(bucket.light_index[1], 2);
+  CHECK_EQ(bucket_of(1, 5).key[0], b);
+  CHECK_EQ(bucket_of(1, 5).flag, 0);
+  CHECK_EQ(light_counter(0, 32), 1);
+  CHECK_EQ(light_counter(1, 1), 1);
+  CHECK_EQ(counter(3), 1);
+
+  rsp = query_v4(a, 1);
+  CHECK_EQ(rsp.found, 1);
+  CHECK_EQ(rsp.flag, 0);
+  CHECK_EQ(rsp.estimate, 3);
+  rsp = query_v4(c, 2);
+  CHECK_EQ(rsp.found, 0);
+  CHECK_EQ(rsp.estimate, 1);
+  rsp = query_v4(d, 3);
+  CHECK_EQ(rsp.flag, 1);
+  CHECK_EQ(rsp.estimate, 2);
+
+  // bucket b of sub-table t at byte 32 (2 b + t): A in beat 12, D in beat 3
+  sre_model_epoch_beat(1, 12, beat);
+  CHECK_EQ(beat[0], a);
+  CHECK_EQ(beat[1], 0xFFFFu);
+  CHECK_EQ(beat[4], 3);
+  CHECK_EQ(beat[5], 0);
+  CHECK_EQ(beat[6], 0x5C028600u);
+  CHECK_EQ(beat[7], 1);
+  for (i = 8; i < 16; i++) {
+    CHECK_EQ(beat[i], 0);
+  }
+  sre_model_epoch_beat(1, 3, beat);
+  CHECK_EQ(beat[0] | beat[4] | beat[6], 0);
+  CHECK_EQ(beat[8], d);
+  CHECK_EQ(beat[12], 1);
+  CHECK_EQ(beat[14], 0x08010300u);
+  CHECK_EQ(beat[15], 0);
+
+  // light area from beat 16: row 0 words 0 to 7, row 1 words 0 to 7, ...
+  sre_model_epoch_beat(1, 16, beat);
+  CHECK_EQ(beat[8], 1);
+  sre_model_epoch_beat(1, 17, beat);
+  CHECK_EQ(beat[0], 0x00010100u);
+  sre_model_epoch_beat(1, 18, beat);
+  CHECK_EQ(beat[0], 1);
+  sre_model_epoch_beat(1, 22, beat);
+  for (i = 0; i < 16; i++) {
+    CHECK_EQ(beat[i], 0);
+  }
+
+  comp_of(1, 1, comp);
+  CHECK_EQ(comp[1], 0x010A0001u);
+  CHECK_EQ(comp[2], 254);
+  CHECK_EQ(comp[3], 254);
+  CHECK_EQ(comp[4], 7);
+  CHECK_EQ(comp[6], 1);
+  CHECK_EQ(comp[8], 420);
+  CHECK_EQ(sre_model_sum_check(1, NULL), 0);
+  for (i = 0; i < 24; i++) {
+    sre_model_epoch_beat(1, i, &slot[SRE_MODEL_BEAT_WORDS * i]);
+  }
+  CHECK_EQ(sre_model_sum_check_image(comp, slot, NULL), 0);
+
+  // nothing exists past the reduced arrays
+  printf("two model errors are expected next\n");
+  fflush(stdout);
+  errors = sre_model_errors();
+  sre_model_epoch_beat(1, 24, beat);
+  CHECK_EQ(sre_model_errors(), errors + 1);
+  CHECK_EQ(sre_model_bucket_get(1, 2, 0, &bucket), -1);
+  CHECK_EQ(sre_model_bucket_get(1, 0, 16, &bucket), -1);
+  CHECK_EQ(sre_model_light_counter(1, 0, 256, &value), -1);
+  CHECK_EQ(sre_model_light_word(1, 1, 32, &word), -1);
+  sre_model_init(3, 16, 256);
+  CHECK_EQ(sre_model_errors(), errors + 2);
+  CHECK_EQ(geometry().tables, 2);
+
+  // byte mode: 128 fused counters a row, A charged by the tie, D's 3 units
+  start_epoch(2, 1, 1);
+  send_v4(a, 1000);
+  send_v4(c, 1000);
+  send_v4(d, 130);
+  CHECK_EQ(bucket_of(0, 12).vote_minus, 130);
+  CHECK_EQ(sre_model_light_word(2, 0, 8, &word), 0);
+  CHECK_EQ(word, 3);
+  CHECK_EQ(sre_model_light_word(2, 1, 0, &word), 0);
+  CHECK_EQ(word, 0x30000);
+  CHECK_EQ(query_v4(d, 4).estimate, 192);
+  sre_model_epoch_beat(2, 18, beat);
+  CHECK_EQ(beat[0], 3);
+  comp_of(2, 0, comp);
+  CHECK_EQ(comp[2], 127);
+  CHECK_EQ(comp[3], 127);
+  CHECK_EQ(comp[8], 2130);
+  CHECK_EQ(comp[14], 62);
+  CHECK_EQ(sre_model_sum_check(2, NULL), 0);
+
+  // a bucket word written into the active bank, B at its own 1[5]
+  memset(beat, 0, sizeof(beat));
+  beat[0] = b;
+  beat[1] = 0xFFFFu;
+  beat[4] = 0xFFFFFFFDu;
+  beat[5] = 0xF;
+  beat[6] = 0x200u | 255u << 10;
+  sre_model_bucket_write(1, 5, beat);
+  bucket = bucket_of(1, 5);
+  CHECK_EQ(bucket.valid, 1);
+  CHECK_EQ(bucket.vote_plus, VOTE_MAX - 2);
+  CHECK_EQ(bucket.light_index[0], 255);
+  CHECK_EQ(bucket.light_index[1], 0);
+  send_v4(b, 2);
+  send_v4(b, 0);
+  CHECK_EQ(bucket_of(1, 5).vote_plus, VOTE_MAX);
+  CHECK_EQ(bucket_of(1, 5).flag, 0);
+  send_v4(b, 1);
+  CHECK_EQ(bucket_of(1, 5).vote_plus, VOTE_MAX);
+  CHECK_EQ(bucket_of(1, 5).flag, 1);
+  CHECK_EQ(light_counter(0, 255), 1);
+  CHECK_EQ(counter(4), 1);
+  rsp = query_v4(b, 5);
+  CHECK_EQ(rsp.estimate, VOTE_MAX + 64);
+
+  // random runs of two and four sub-tables
+  random_run(0, 1, UINT64_C(0x2545F4914F6CDD1D), 40000, 3000, 0);
+  sre_model_init(4, 128, 1024);
+  random_run(1, 3, UINT64_C(0x0DDB1A5E5BAD5EED), 60000, 8000, 0);
+  random_run(0, 2, UINT64_C(0x123456789ABCDEF1), 30000, 400, 0);
+
+  sre_model_init(4, 2048, 65536);
+  size = geometry();
+  CHECK_EQ(size.columns, 76);
+  CHECK_EQ(size.slot_beats, 6144);
 }
 
 // -----------------------------------------------------------------------------
@@ -1428,6 +1655,7 @@ int main(void)
   test_heavy_layout();
   test_epochs();
   test_random();
+  test_reduced();
   test_truth();
 
   printf("%u checks, %u failures\n", checks, failures);

@@ -12,6 +12,7 @@ typedef struct {
 
 class sre_tb_env;
   virtual sre_tb_ctl_if         ctl;
+  string                        test_name;
   sre_tb_source #(384)          records;
   sre_tb_source #(144)          queries;
   sre_tb_sink                   sink;
@@ -21,12 +22,27 @@ class sre_tb_env;
   sre_tb_rng                    rng;
 
   // ---------------------------------------------------------------------------
+  // Sizes of the design
+  // ---------------------------------------------------------------------------
+  int unsigned                  heavy_tables                        = 4;
+  int unsigned                  heavy_depth                         = 2048;
+  int unsigned                  light_counters                      = 65536;
+  int unsigned                  heavy_bits                          = 11;
+  int unsigned                  light_bits                          = 16;
+  int unsigned                  light_words                         = 8192;
+  int unsigned                  hash_columns                        = 76;
+  int unsigned                  matrix_words                        = 304;
+  int unsigned                  heavy_beats                         = 4096;
+  int unsigned                  light_beats                         = 2048;
+  int unsigned                  slot_beats                          = 6144;
+
+  // ---------------------------------------------------------------------------
   // Ring in host memory
   // ---------------------------------------------------------------------------
-  bit                   [ 63:0] slot_base                        = 64'h0000_0012_3400_0000;
-  bit                   [ 31:0] slot_stride                      = 32'h0006_0000;
-  int unsigned                  ring_count                       = 4;
-  bit                   [ 63:0] comp_base                        = 64'h0000_0045_6789_AF80;
+  bit                   [ 63:0] slot_base                           = 64'h0000_0012_3400_0000;
+  bit                   [ 31:0] slot_stride                         = 32'h0006_0000;
+  int unsigned                  ring_count                          = 4;
+  bit                   [ 63:0] comp_base                           = 64'h0000_0045_6789_AF80;
   int unsigned                  producer;
 
   // ---------------------------------------------------------------------------
@@ -36,11 +52,11 @@ class sre_tb_env;
   sre_tb_matrix_t               epoch_matrix[int unsigned];
   int                           shadow_key_mode;
   int                           shadow_count_mode;
-  int                           shadow_lambda_log2               = 3;
+  int                           shadow_lambda_log2                  = 3;
   bit                           armed;
   int                           active_key_mode;
   int                           active_count_mode;
-  int                           active_lambda_log2               = 3;
+  int                           active_lambda_log2                  = 3;
   int unsigned                  generation;
   bit                           export_enable;
   bit                           light_enable;
@@ -48,7 +64,7 @@ class sre_tb_env;
   // ---------------------------------------------------------------------------
   // Export bookkeeping
   // ---------------------------------------------------------------------------
-  sre_tb_export_t               pending_exports            [ $];
+  sre_tb_export_t               pending_exports               [ $];
   bit                           export_checking;
   int unsigned                  exports_checked;
   int unsigned                  invariants_checked;
@@ -57,7 +73,10 @@ class sre_tb_env;
   longint                       dropped_expected;
   longint                       deferred_expected;
   int unsigned                  valid_buckets;
-  local bit             [127:0] columns                    [76];
+  local bit             [127:0] columns                       [76];
+
+  // vote+ that a test wrote into the design without records, by epoch
+  longint unsigned              preloaded_votes[int unsigned];
 
   bit                   [ 15:0] next_tag;
 
@@ -65,14 +84,15 @@ class sre_tb_env;
   // Epochs committed by the design
   // ---------------------------------------------------------------------------
   bit                           serving;
-  bit                           hold_service                     = 1'b0;
-  bit                           check_dropped_counter            = 1'b0;
+  bit                           hold_service                        = 1'b0;
+  bit                           check_dropped_counter               = 1'b0;
   int unsigned                  commits_placed;
   int unsigned                  armed_commits;
   int unsigned                  unarmed_commits;
   int unsigned                  queries_moved;
-  longint                       commit_cycles              [ $];
-  sre_tb_placement_t            placements                 [ $];
+  longint                       commit_cycles                 [ $];
+  int unsigned                  commit_lengths                [ $];
+  sre_tb_placement_t            placements                    [ $];
 
   function new(virtual sre_tb_ctl_if ctl, virtual sre_tb_stream_if #(384) rec_vif,
                virtual sre_tb_stream_if #(144) qry_vif, virtual sre_tb_stream_if #(128) rsp_vif,
@@ -106,6 +126,86 @@ class sre_tb_env;
     sb.fail(text);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  function int unsigned log2_exact(int unsigned value);
+    int unsigned bits;
+    bits = 0;
+    while ((1 << bits) < value) bits++;
+    if ((1 << bits) != value) $fatal(1, "size %0d is not a power of two", value);
+    return bits;
+  endfunction
+
+  function void set_test_name(string name);
+    test_name = name;
+  endfunction
+
+  function void set_sizes(int unsigned tables, int unsigned depth, int unsigned counters);
+    if (!(tables inside {2, 4}) || depth < 4 || depth > 2048 || counters < 64 ||
+        counters > 65536 || counters < 8 * depth)
+      $fatal(
+          1,
+          "unsupported size: %0d sub-tables of %0d buckets, %0d light counters",
+          tables,
+          depth,
+          counters
+      );
+    heavy_tables    = tables;
+    heavy_depth     = depth;
+    light_counters  = counters;
+    heavy_bits      = log2_exact(depth);
+    light_bits      = log2_exact(counters);
+    light_words     = counters / 8;
+    hash_columns    = tables * heavy_bits + 2 * light_bits;
+    matrix_words    = 4 * hash_columns;
+    heavy_beats     = 32 * tables * depth / 64;
+    light_beats     = 2 * counters / 64;
+    slot_beats      = heavy_beats + light_beats;
+    sb.matrix_words = matrix_words;
+    sre_model_init(int'(tables), int'(depth), int'(counters));
+    $display(
+        "size: %0d sub-tables of %0d buckets, %0d light counters a row, %0d hash columns, slot of %0d beats",
+        tables, depth, counters, hash_columns, slot_beats);
+  endfunction
+
+  function bit default_size();
+    return heavy_tables == 4 && heavy_depth == 2048 && light_counters == 65536;
+  endfunction
+
+  function void require_default_size(string name);
+    if (!default_size())
+      $fatal(
+          1,
+          "%s is written for the default size (4 sub-tables of 2048 buckets, 65536 light counters) and cannot run with %0d sub-tables of %0d buckets and %0d light counters",
+          name,
+          heavy_tables,
+          heavy_depth,
+          light_counters
+      );
+  endfunction
+
+  // first hash column of heavy index t and of light index r
+  function int unsigned heavy_column(int unsigned table_number);
+    return heavy_bits * table_number;
+  endfunction
+
+  function int unsigned light_column(int unsigned row);
+    return heavy_tables * heavy_bits + light_bits * row;
+  endfunction
+
+  function longint unsigned heavy_bytes();
+    return 64 * longint'(heavy_beats);
+  endfunction
+
+  function longint unsigned slot_bytes();
+    return 64 * longint'(slot_beats);
+  endfunction
+
+  function int unsigned geometry_value();
+    return heavy_tables | heavy_bits << 8 | light_bits << 16;
+  endfunction
+
   task wait_cycles(int unsigned cycles);
     repeat (cycles) @(posedge ctl.clk);
   endtask
@@ -133,6 +233,7 @@ class sre_tb_env;
     export_enable      = 1'b0;
     light_enable       = 1'b0;
     producer           = 0;
+    preloaded_votes.delete();
     foreach (shadow_matrix[i]) shadow_matrix[i] = '0;
     epoch_matrix.delete();
     epoch_matrix[0] = shadow_matrix;
@@ -147,6 +248,25 @@ class sre_tb_env;
     if ((value & status_ready) != 0) fail("STATUS.ready set right after reset");
     csr.read_ok(reg_epoch, value);
     if (value != 0) fail($sformatf("EPOCH reads %0d after reset", value));
+    check_geometry();
+  endtask
+
+  // GEOMETRY and the end of the matrix registers
+  task check_geometry();
+    int unsigned value;
+    bit [1:0]    resp;
+    csr.read_ok(reg_geometry, value);
+    if (value != geometry_value())
+      fail($sformatf("GEOMETRY reads 0x%08h, expected 0x%08h", value, geometry_value()));
+    csr.read(reg_matrix_base + 4 * (matrix_words - 1), value, resp);
+    if (resp != 2'b00) fail($sformatf("last matrix word answered %0d", resp));
+    csr.read(reg_matrix_base + 4 * matrix_words, value, resp);
+    if (resp != 2'b10)
+      fail($sformatf(
+           "read of 0x%03h past the last matrix word answered %0d",
+           reg_matrix_base + 4 * matrix_words,
+           resp
+           ));
   endtask
 
   task wait_ready();
@@ -176,7 +296,7 @@ class sre_tb_env;
   endtask
 
   task write_matrix(sre_tb_matrix_t words);
-    for (int i = 0; i < 304; i++) begin
+    for (int i = 0; i < int'(matrix_words); i++) begin
       csr.write_ok(reg_matrix_base + 4 * i, words[i]);
       shadow_matrix[i] = words[i];
     end
@@ -231,6 +351,31 @@ class sre_tb_env;
     arm();
     wait_ready();
     command_swap();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Heavy bucket back door
+  // ---------------------------------------------------------------------------
+  // Writes one bucket word into a bank of the design through the macro models
+  // and the same word into the active bank of the model. The ports must be
+  // quiet and the bank must be the active one.
+  task preload_bucket(int unsigned bank, int unsigned table_number, int unsigned index,
+                      bit [255:0] word);
+    sb.flush();
+    @(posedge ctl.clk);
+    ctl.preload_bank  <= bank;
+    ctl.preload_table <= table_number;
+    ctl.preload_index <= index;
+    ctl.preload_word  <= word;
+    ctl.preload_valid <= 1'b1;
+    @(posedge ctl.clk);
+    ctl.preload_valid <= 1'b0;
+    @(posedge ctl.clk);
+    sre_model_bucket_write(table_number, index, word);
+    if (word[201]) begin
+      if (preloaded_votes.exists(sb.epoch)) preloaded_votes[sb.epoch] += 64'(word[163:128]);
+      else preloaded_votes[sb.epoch] = 64'(word[163:128]);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -484,6 +629,7 @@ class sre_tb_env;
     sb.place_commit(64'(closed_records), armed_seen, placed);
     placements.push_back(placed);
     commit_cycles.push_back(cycle);
+    commit_lengths.push_back(sb.active.epoch_length);
     commits_placed++;
     queries_moved += placed.queries_moved;
     if (placed.armed) armed_commits++;
@@ -670,7 +816,7 @@ class sre_tb_env;
 
     // slot contents
     slot_address = slot_base + 64'(slot) * 64'(slot_stride);
-    beat_count   = export_item.light ? 6144 : 4096;
+    beat_count   = export_item.light ? slot_beats : heavy_beats;
     if (mem.written_in(slot_address, 64'(slot_stride)) != beat_count)
       fail($sformatf(
            "slot %0d holds %0d written beats, expected %0d",
@@ -786,7 +932,7 @@ class sre_tb_env;
 
   function void report_beat(int unsigned epoch, bit [63:0] slot_address, int beat, bit [511:0] want,
                             bit [511:0] got);
-    if (beat < 4096) begin
+    if (beat < int'(heavy_beats)) begin
       for (int half = 0; half < 2; half++) begin
         bit [255:0] w;
         bit [255:0] g;
@@ -802,8 +948,8 @@ class sre_tb_env;
                  "  seen     key %032h v+ %0d v- %0d flag %0d valid %0d lidx %04h %04h"
                },
                epoch,
-               bucket_number % 4,
-               bucket_number / 4,
+               bucket_number % int'(heavy_tables),
+               bucket_number / int'(heavy_tables),
                w[127:0],
                w[163:128],
                w[199:164],
@@ -825,10 +971,10 @@ class sre_tb_env;
       fail($sformatf(
            "epoch %0d light beat %0d (row %0d, words %0d to %0d) differs\n  expected %0128h\n  seen     %0128h",
            epoch,
-           beat - 4096,
-           (beat - 4096) % 2,
-           8 * ((beat - 4096) / 2),
-           8 * ((beat - 4096) / 2) + 7,
+           beat - int'(heavy_beats),
+           (beat - int'(heavy_beats)) % 2,
+           8 * ((beat - int'(heavy_beats)) / 2),
+           8 * ((beat - int'(heavy_beats)) / 2) + 7,
            want,
            got
            ));
@@ -837,22 +983,22 @@ class sre_tb_env;
 
   // the four buckets of a key, as expected and as exported
   function void describe_key(int unsigned epoch, bit [63:0] slot_address, bit [127:0] key);
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < int'(heavy_tables); t++) begin
       int unsigned number;
       bit [511:0] want;
       bit [511:0] seen;
       bit [255:0] w;
       bit [255:0] g;
-      number = 4 * int'(hash(key, 11 * t, 11)) + t;
+      number = heavy_tables * int'(hash(key, heavy_column(t), heavy_bits)) + t;
       sre_model_epoch_beat(epoch, number / 2, want);
       w = want[256*(number%2)+:256];
       seen = mem.beat_at(slot_address + 64 * 64'(number / 2));
       g = seen[256*(number%2)+:256];
       $display(
           "    key's sub-table %0d bucket %0d: expected %s v+ %0d v- %0d flag %0d valid %0d, seen %s v+ %0d v- %0d flag %0d valid %0d",
-          t, number / 4, w[127:0] == key ? "same key " : "other key", w[163:128], w[199:164],
-          w[200], w[201], g[127:0] == key ? "same key " : "other key", g[163:128], g[199:164],
-          g[200], g[201]);
+          t, number / heavy_tables, w[127:0] == key ? "same key " : "other key", w[163:128],
+          w[199:164], w[200], w[201], g[127:0] == key ? "same key " : "other key", g[163:128],
+          g[199:164], g[200], g[201]);
     end
   endfunction
 
@@ -906,7 +1052,7 @@ class sre_tb_env;
     vote_sum = '0;
     bad = 0;
     valid_buckets = 0;
-    for (int beat = 0; beat < 4096; beat++) begin
+    for (int beat = 0; beat < int'(heavy_beats); beat++) begin
       bit [511:0] data;
       data = mem.beat_at(slot_address + 64'(64 * beat));
       for (int half = 0; half < 2; half++) begin
@@ -915,8 +1061,8 @@ class sre_tb_env;
         int unsigned bucket_number;
         bucket = data[256*half+:256];
         number = 2 * beat + half;
-        table_number = number % 4;
-        bucket_number = number / 4;
+        table_number = number % heavy_tables;
+        bucket_number = number / heavy_tables;
         if (!bucket[201]) begin
           if (bucket != '0)
             bucket_fault(bad, $sformatf(
@@ -936,7 +1082,7 @@ class sre_tb_env;
                        bucket_number,
                        table_number
                        ));
-        if (32'(hash(bucket[127:0], 11 * table_number, 11)) != bucket_number)
+        if (32'(hash(bucket[127:0], heavy_column(table_number), heavy_bits)) != bucket_number)
           bucket_fault(bad, $sformatf(
                        "epoch %0d key %032h in bucket %0d of sub-table %0d, hash gives %0d",
                        item.epoch,
@@ -944,13 +1090,13 @@ class sre_tb_env;
                        bucket_number,
                        table_number,
                        hash(
-                           bucket[127:0], 11 * table_number, 11
+                           bucket[127:0], heavy_column(table_number), heavy_bits
                        )
                        ));
         if (bucket[217:202] != hash(
-                bucket[127:0], 44, 16
+                bucket[127:0], light_column(0), light_bits
             ) || bucket[233:218] != hash(
-                bucket[127:0], 60, 16
+                bucket[127:0], light_column(1), light_bits
             ))
           bucket_fault(bad, $sformatf(
                        "epoch %0d key %032h stores light indices %04h %04h, hash gives %04h %04h",
@@ -959,10 +1105,10 @@ class sre_tb_env;
                        bucket[217:202],
                        bucket[233:218],
                        hash(
-                           bucket[127:0], 44, 16
+                           bucket[127:0], light_column(0), light_bits
                        ),
                        hash(
-                           bucket[127:0], 60, 16
+                           bucket[127:0], light_column(1), light_bits
                        )
                        ));
         if (owner.exists(bucket[127:0]) != 0)
@@ -980,11 +1126,11 @@ class sre_tb_env;
     counter_sum[1] = '0;
     zeros[0] = 0;
     zeros[1] = 0;
-    for (int beat = 0; beat < 2048; beat++) begin
+    for (int beat = 0; beat < int'(light_beats); beat++) begin
       bit [511:0] data;
       int         row;
       row  = beat % 2;
-      data = mem.beat_at(slot_address + 64 * 64'(4096 + beat));
+      data = mem.beat_at(slot_address + 64 * 64'(heavy_beats + beat));
       if (byte_mode) begin
         for (int i = 0; i < 32; i++) begin
           counter_sum[row] += 48'(data[16*i+:16]);
@@ -1007,6 +1153,8 @@ class sre_tb_env;
            zeros[1]
            ));
 
+    // a preloaded vote+ was never counted in the totals
+    if (preloaded_votes.exists(item.epoch)) vote_sum -= 48'(preloaded_votes[item.epoch]);
     for (int row = 0; row < 2; row++) begin
       bit [47:0] lost;
       lost = row == 0 ? comp[367:320] : comp[431:384];
@@ -1038,7 +1186,8 @@ class sre_tb_env;
   function void load_columns(int unsigned epoch);
     sre_tb_matrix_t words;
     words = epoch_matrix[epoch];
-    for (int c = 0; c < 76; c++)
+    foreach (columns[c]) columns[c] = '0;
+    for (int c = 0; c < int'(hash_columns); c++)
     columns[c] = {words[4*c+3], words[4*c+2], words[4*c+1], words[4*c]};
   endfunction
 
@@ -1139,6 +1288,6 @@ class sre_tb_env;
         sb.responses_found, sb.responses_flagged, exports_checked, invariants_checked,
         counter_checks, mem.bursts, mem.max_outstanding);
     if (sb.errors != 0) $fatal(1, "%s FAILED with %0d errors", name, sb.errors);
-    $display("PASS %s", name);
+    $display("PASS %s", test_name != "" ? test_name : name);
   endtask
 endclass

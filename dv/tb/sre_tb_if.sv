@@ -13,9 +13,16 @@
 interface sre_tb_ctl_if (
     input logic clk
 );
-  logic   rst_n;
-  logic   irq;
-  longint cycle;
+  logic                rst_n;
+  logic                irq;
+  longint              cycle;
+
+  // heavy bucket back door
+  logic                preload_valid;
+  int unsigned         preload_bank;
+  int unsigned         preload_table;
+  int unsigned         preload_index;
+  logic        [255:0] preload_word;
 endinterface
 
 // -----------------------------------------------------------------------------

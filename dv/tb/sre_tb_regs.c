@@ -28,6 +28,7 @@ static const sre_tb_entry_t registers[] = {
     {"CFG_EPOCH_LEN",     SRE_REG_CFG_EPOCH_LEN},
     {"ACT_MODE",          SRE_REG_ACT_MODE},
     {"ACT_EPOCH_LEN",     SRE_REG_ACT_EPOCH_LEN},
+    {"GEOMETRY",          SRE_REG_GEOMETRY},
     {"SLOT_BASE_LO",      SRE_REG_SLOT_BASE_LO},
     {"SLOT_BASE_HI",      SRE_REG_SLOT_BASE_HI},
     {"SLOT_STRIDE",       SRE_REG_SLOT_STRIDE},

@@ -94,6 +94,9 @@ class sre_tb_scoreboard;
   int unsigned               errors;
   int unsigned               max_errors                          = 10;
 
+  // matrix words of the design's size
+  int unsigned               matrix_words                        = 304;
+
   // ---------------------------------------------------------------------------
   // Configuration mirror, driven by the logged register writes
   // ---------------------------------------------------------------------------
@@ -213,7 +216,7 @@ class sre_tb_scoreboard;
     end else if (address == reg_cfg_epoch_len) begin
       shadow.epoch_length = data;
       armed = 1'b0;
-    end else if (address >= reg_matrix_base && address < reg_matrix_base + 4 * 304) begin
+    end else if (address >= reg_matrix_base && address < reg_matrix_base + 4 * matrix_words) begin
       offset = (address - reg_matrix_base) / 4;
       shadow.matrix[offset] = data;
       armed = 1'b0;
@@ -485,7 +488,7 @@ class sre_tb_scoreboard;
         if ((writes[i].data[31:0] & ctrl_arm) != 0) state = 1'b1;
       end else if (writes[i].address == reg_cfg_mode || writes[i].address == reg_cfg_epoch_len ||
                    (writes[i].address >= reg_matrix_base &&
-                    writes[i].address < reg_matrix_base + 4 * 304)) begin
+                    writes[i].address < reg_matrix_base + 4 * matrix_words)) begin
         state = 1'b0;
       end
     end

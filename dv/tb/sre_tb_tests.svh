@@ -104,8 +104,8 @@ class sre_tb_tests;
     words = env.random_matrix();
     if (rng.chance(40)) begin
       width = rng.range(3, 8);
-      for (int c = 0; c < 44; c++)
-      if (c % 11 >= width) for (int w = 0; w < 4; w++) words[4*c+w] = 32'h0;
+      for (int c = 0; c < int'(env.light_column(0)); c++)
+      if (c % env.heavy_bits >= width) for (int w = 0; w < 4; w++) words[4*c+w] = 32'h0;
     end
     return words;
   endfunction
@@ -194,9 +194,9 @@ class sre_tb_tests;
   // ---------------------------------------------------------------------------
   // heavy_rules
   // ---------------------------------------------------------------------------
-  // Heavy columns are zero apart from one bit of two indices, so every key
-  // falls into one of a few bucket sets and install, match, charge and
-  // eviction all happen within a small key pool.
+  // Heavy columns are zero apart from bit 0 of index 0 and of index T/2, so
+  // every key falls into one of a few bucket sets and install, match, charge
+  // and eviction all happen within a small key pool.
   task heavy_rules();
     sre_tb_matrix_t  words;
     longint unsigned evictions_before;
@@ -205,8 +205,10 @@ class sre_tb_tests;
 
     set_rates(100, 100, 50);
     words = env.random_matrix();
-    for (int c = 0; c < 44; c++)
-      for (int w = 0; w < 4; w++) words[4*c+w] = (c == 0 || c == 22) ? rng.next32() : 32'h0;
+    for (int c = 0; c < int'(env.light_column(0)); c++)
+      for (int w = 0; w < 4; w++)
+        words[4*c+w] = (c == 0 || c == int'(env.heavy_column(env.heavy_tables / 2))) ?
+            rng.next32() : 32'h0;
     env.bring_up(words, 0, 0, lambdas[0], 1'b1);
     make_pool(24, 100, 0);
 
@@ -244,6 +246,7 @@ class sre_tb_tests;
     int unsigned            shared    [$];
     int unsigned            apart     [$];
 
+    env.require_default_size("install_flag");
     set_rates(100, 100, 80);
     words = env.random_matrix();
     for (int c = 0; c < 44; c++) for (int w = 0; w < 4; w++) if (c != 33) words[4*c+w] = 32'h0;

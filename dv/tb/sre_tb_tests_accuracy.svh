@@ -464,6 +464,7 @@ class sre_tb_tests_accuracy extends sre_tb_tests;
   task accuracy(string name);
     int unsigned slot;
 
+    env.require_default_size(name);
     load_trace(name.substr(9, name.len() - 1));
     build_trace();
     set_rates(100, 100, 100);

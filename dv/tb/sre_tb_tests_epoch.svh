@@ -302,7 +302,8 @@ class sre_tb_tests_epoch extends sre_tb_tests;
     int             reversed;
 
     words = env.random_matrix();
-    for (int c = 0; c < 44; c++) for (int w = 0; w < 4; w++) words[4*c+w] = 32'h0;
+    for (int c = 0; c < int'(env.light_column(0)); c++)
+      for (int w = 0; w < 4; w++) words[4*c+w] = 32'h0;
     set_rates(100, 100, 100);
     env.sink.stall_permille = 0;
     env.bring_up(words, 0, modes[0][0], modes[0][1], 1'b1);
@@ -475,6 +476,9 @@ class sre_tb_tests_epoch extends sre_tb_tests;
           env.placements[env.placements.size()-1].queries_moved);
     end
     env.wait_cycles(3000);
+
+    // short exports at a reduced size leave fewer queries, so traffic runs on
+    while (env.sb.responses_seen < 5000) env.wait_cycles(100);
     stop_feeding();
 
     boundary_queries = 0;
@@ -559,7 +563,7 @@ class sre_tb_tests_epoch extends sre_tb_tests;
   // ---------------------------------------------------------------------------
   // cfg_rewrite
   // ---------------------------------------------------------------------------
-  // Timer swaps every 20,000 cycles while software rewrites all 304 matrix
+  // Timer swaps every 20,000 cycles while software rewrites all matrix
   // words and the mode, arming some sets and not others, with traffic and
   // queries running. Exports never defer at that length. Each commit's
   // generation decides, by the model, which side of it the writes fell on.
@@ -587,7 +591,7 @@ class sre_tb_tests_epoch extends sre_tb_tests;
       words = env.random_matrix();
       slow  = rng.chance(50);
       rewrite_start.push_back(env.ctl.cycle);
-      for (int i = 0; i < 304; i++) begin
+      for (int i = 0; i < int'(env.matrix_words); i++) begin
         csr_shadow_write(reg_matrix_base + 4 * i, words[i]);
         if (slow) env.wait_cycles(rng.below(40));
       end
@@ -686,7 +690,7 @@ class sre_tb_tests_epoch extends sre_tb_tests;
       env.wait_cycles(rng.range(500, 2000));
       if (rng.chance(50)) begin
         for (int i = 0; i < 8; i++)
-        csr_shadow_write(reg_matrix_base + 4 * rng.below(304), rng.next32());
+        csr_shadow_write(reg_matrix_base + 4 * rng.below(env.matrix_words), rng.next32());
       end
       csr_shadow_write(reg_cfg_mode, field_put(rng.below(4), mode_key) | field_put(
                        rng.below(2), mode_count) | field_put(rng.range(1, 5), mode_lambda));
@@ -699,7 +703,7 @@ class sre_tb_tests_epoch extends sre_tb_tests;
               field_put(rng.range(1, 5), mode_lambda);
         end
         1: begin
-          address = reg_matrix_base + 4 * rng.below(304);
+          address = reg_matrix_base + 4 * rng.below(env.matrix_words);
           value   = rng.next32();
         end
         default: begin
@@ -931,12 +935,146 @@ class sre_tb_tests_epoch extends sre_tb_tests;
     env.finish_lazy(4, 1000, "export_disabled");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // epoch_length
+  // ---------------------------------------------------------------------------
+  // Timer epochs of several lengths with records and queries running and every
+  // epoch exported, into a memory that takes a beat in every cycle and answers
+  // each burst within 100 cycles. Only the epoch-closed cause drives irq, and
+  // the background task clears it a few cycles after each commit, so every
+  // rise of irq trails its commit by the same number of cycles. An epoch whose
+  // swap does not wait lasts exactly its length from commit to commit, and the
+  // minimum epoch length of the export section never waits. A shorter epoch
+  // waits for the export of the one before, is counted once as deferred, and
+  // commits no later than an epoch of the minimum length would have.
+  localparam int unsigned MIN_EPOCH_LENGTH = 8600;
+
+  local bit     rise_watch;
+  local longint rises      [$];
+
+  local task watch_rises();
+    bit high;
+    high = env.ctl.irq === 1'b1;
+    while (rise_watch) begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.irq === 1'b1 && !high) rises.push_back(env.ctl.cycle);
+      high = env.ctl.irq === 1'b1;
+    end
+  endtask
+
+  task wait_commits(int unsigned count, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (env.commits_placed < count) begin
+      env.wait_cycles(1);
+      if (++waited > limit)
+        $fatal(1, "only %0d commits placed, waiting for %0d", env.commits_placed, count);
+    end
+  endtask
+
+  task epoch_length();
+    int unsigned lengths[7] = '{8600, 12345, 9001, 4000, 2, 1, 8600};
+    int unsigned repeats[7] = '{3, 2, 2, 3, 2, 2, 2};
+    int unsigned first;
+    int unsigned exact;
+    int unsigned deferring;
+    int unsigned target;
+
+    env.require_default_size("epoch_length");
+    set_rates(30, 15, 90);
+    env.sink.stall_permille = 0;
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(1500, 80, 15);
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent  = 100;
+    env.mem.b_delay_min      = 0;
+    env.mem.b_delay_max      = 99;
+    env.start_lazy();
+    env.csr.write_ok(reg_irq_enable, irq_epoch_closed);
+    start_feeding(2000, 60);
+
+    first = env.commit_lengths.size();
+    rises.delete();
+    rise_watch = 1'b1;
+    fork
+      watch_rises();
+    join_none
+
+    // each length is armed during the last epoch of the one before
+    foreach (lengths[i]) begin
+      csr_shadow_write(reg_cfg_epoch_len, lengths[i]);
+      env.arm_write();
+      if (i == 0) env.request_swap();
+      target = env.commits_placed + 1;
+      wait_commits(target, 40000);
+      if (env.sb.active.epoch_length != lengths[i])
+        env.fail($sformatf(
+                 "epoch %0d opened with length %0d, %0d was armed",
+                 env.sb.epoch,
+                 env.sb.active.epoch_length,
+                 lengths[i]
+                 ));
+      wait_commits(target + repeats[i] - 1, 40000 * repeats[i]);
+    end
+    csr_shadow_write(reg_cfg_epoch_len, 0);
+    env.arm_write();
+    wait_commits(env.commits_placed + 1, 40000);
+    if (env.sb.active.epoch_length != 0) env.fail("timer still on after length 0 was armed");
+    env.wait_cycles(100);
+    rise_watch = 1'b0;
+    env.wait_cycles(2);
+
+    // commit to commit, as seen at irq
+    if (rises.size() != env.commit_lengths.size() - first)
+      env.fail($sformatf(
+               "%0d rises of irq for %0d commits", rises.size(), env.commit_lengths.size() - first
+               ));
+    exact = 0;
+    deferring = 0;
+    for (int k = 0; k + 1 < rises.size() && first + k + 1 < env.commit_lengths.size(); k++) begin
+      int unsigned length;
+      longint      lasted;
+      length = env.commit_lengths[first+k];
+      lasted = rises[k+1] - rises[k];
+      $display("[%0d] epoch_length: epoch of length %0d lasted %0d cycles from commit to commit",
+               env.ctl.cycle, length, lasted);
+      if (length >= MIN_EPOCH_LENGTH) begin
+        exact++;
+        if (lasted != longint'(length))
+          env.fail($sformatf(
+                   "epoch of length %0d lasted %0d cycles from commit to commit", length, lasted));
+      end else if (length != 0) begin
+        deferring++;
+        if (lasted <= longint'(length) || lasted > longint'(MIN_EPOCH_LENGTH))
+          env.fail($sformatf(
+                   "deferred epoch of length %0d lasted %0d cycles, expected more than its length and at most %0d",
+                   length,
+                   lasted,
+                   MIN_EPOCH_LENGTH
+                   ));
+      end else begin
+        env.fail("epoch without timer closed while the lengths were measured");
+      end
+    end
+    env.deferred_expected += longint'(deferring);
+    $display("[%0d] epoch_length: %0d epochs measured exactly, %0d deferred", env.ctl.cycle, exact,
+             deferring);
+    if (exact < 9 || deferring < 7) env.fail("too few epochs measured");
+
+    env.csr.write_ok(reg_irq_enable,
+                     irq_epoch_closed | irq_export_done | irq_data_error | irq_comp_error);
+    stop_feeding();
+    env.finish_lazy(16, 300, "epoch_length");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual function bit has(string name);
     return name inside {"qry_saturated", "rec_idle_rate", "rsp_stall", "query_evict",
-                        "swap_in_flight", "cfg_rewrite", "cfg_commit_race", "export_disabled"};
+                        "swap_in_flight", "cfg_rewrite", "cfg_commit_race", "export_disabled",
+                        "epoch_length"};
   endfunction
 
   virtual task run(string name);
@@ -949,6 +1087,7 @@ class sre_tb_tests_epoch extends sre_tb_tests;
       "cfg_rewrite":     cfg_rewrite();
       "cfg_commit_race": cfg_commit_race();
       "export_disabled": export_disabled();
+      "epoch_length":    epoch_length();
       default:           $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -323,6 +323,25 @@ class sre_tb_tests_export extends sre_tb_tests;
     env.mem.inject_by_address[address] = resp;
   endfunction
 
+  // Every 4 KiB page of a slot starts a burst, because no burst crosses a
+  // page. These count the pages that start in the heavy area and in the slot.
+  function int unsigned heavy_pages();
+    return int'((env.heavy_bytes() + 4095) / 4096);
+  endfunction
+
+  function int unsigned slot_pages();
+    return int'((env.slot_bytes() + 4095) / 4096);
+  endfunction
+
+  // the first page that starts in the light area
+  function bit [63:0] light_page();
+    bit [63:0] offset;
+    offset = 64'(heavy_pages()) * 4096;
+    if (offset >= env.slot_bytes())
+      $fatal(1, "no 4 KiB page starts in the light area of a %0d-byte slot", env.slot_bytes());
+    return offset;
+  endfunction
+
   // waits for export_done or comp_error
   task wait_export_end(int unsigned epoch, output int unsigned status);
     int unsigned waited;
@@ -388,7 +407,7 @@ class sre_tb_tests_export extends sre_tb_tests;
 
     slot_at    = slot_address(item.slot);
     comp_at    = comp_address(item.slot);
-    beat_count = item.light ? 6144 : 4096;
+    beat_count = item.light ? env.slot_beats : env.heavy_beats;
     env.load_columns(item.epoch);
 
     // completion record
@@ -616,7 +635,7 @@ class sre_tb_tests_export extends sre_tb_tests;
     expect_reg(reg_closed_filtered, 0, "CLOSED_FILTERED after reset");
     expect_reg(reg_closed_bytes_lo, 0, "CLOSED_BYTES_LO after reset");
     expect_reg(reg_closed_bytes_hi, 0, "CLOSED_BYTES_HI after reset");
-    for (int i = 0; i < 304; i++) begin
+    for (int i = 0; i < int'(env.matrix_words); i++) begin
       env.csr.read_ok(reg_matrix_base + 4 * i, value);
       if (value != 0) env.fail($sformatf("matrix word %0d reads 0x%08h after reset", i, value));
     end
@@ -655,7 +674,7 @@ class sre_tb_tests_export extends sre_tb_tests;
 
     // epoch 1: SLVERR on a heavy burst
     epoch(2500, 80, LENGTHS_TYPICAL);
-    page = slot_address(claim_slot) + 64'(4096 * rng.below(64));
+    page = slot_address(claim_slot) + 64'(4096 * rng.below(heavy_pages()));
     inject(page, RESP_SLVERR);
     swap_command();
     item = next_export(1'b1, 1'b0, page, 1'b1);
@@ -665,9 +684,9 @@ class sre_tb_tests_export extends sre_tb_tests;
     export_result(item, status);
     env.check_counters();
 
-    // epoch 2: DECERR on the first light burst
+    // epoch 2: DECERR on the first light burst that starts a page
     epoch(2500, 80, LENGTHS_TYPICAL);
-    page = slot_address(claim_slot) + 64'(262144);
+    page = slot_address(claim_slot) + light_page();
     inject(page, RESP_DECERR);
     swap_command();
     item = next_export(1'b1, 1'b0, page, 1'b1);
@@ -843,7 +862,7 @@ class sre_tb_tests_export extends sre_tb_tests;
   // one beat per cycle and answers within 100 cycles. Epochs shorter than the
   // sweep itself (8,192 light words after the 16-cycle drain) defer every
   // time. The export duration is measured from the commit to the export-done
-  // interrupt.
+  // interrupt. The figures hold at the default size only.
   task timer_epochs(int unsigned count, int unsigned records);
     bit [383:0] recs[$];
     bit [143:0] qrys[$];
@@ -900,6 +919,7 @@ class sre_tb_tests_export extends sre_tb_tests;
     longint unsigned deferred;
     int unsigned     deferring;
 
+    env.require_default_size("epoch_min_length");
     need("above");
     need("below");
     need("measured");
@@ -1365,6 +1385,8 @@ class sre_tb_tests_export extends sre_tb_tests;
     bit                    [  1:0] rresp;
     bit                    [  1:0] bresp;
     int unsigned                   value;
+    int unsigned                   gap_min;
+    int unsigned                   gap_max;
     virtual sre_tb_axil_if         axil;
 
     need("first-cycle accesses");
@@ -1437,9 +1459,13 @@ class sre_tb_tests_export extends sre_tb_tests;
                qry_taken - first,
                last_clear - first
                ));
-    if (rec_taken - first < 8192 || rec_taken - first > 8192 + 64)
+    if (rec_taken - first < longint'(env.light_words) ||
+        rec_taken - first > longint'(env.light_words) + 64)
       env.fail($sformatf(
-               "initialization took %0d cycles, expected 8,192 plus a few", rec_taken - first));
+               "initialization took %0d cycles, expected %0d plus a few",
+               rec_taken - first,
+               env.light_words
+               ));
     reach("first-cycle accesses");
 
     // the record and query of the first cycle land in epoch 0
@@ -1449,10 +1475,19 @@ class sre_tb_tests_export extends sre_tb_tests;
     finish_export(next_export(1'b0, 1'b0, 0, 1'b1));
     env.check_counters();
 
-    // a swap command during initialization waits for its end
+    // A swap command during initialization waits for its end. The checks take
+    // about 80 cycles, so the gaps shrink where initialization is short.
+    if (env.light_words < 128)
+      $fatal(
+          1,
+          "first_cycle needs at least 128 cycles of initialization, the size gives %0d",
+          env.light_words
+      );
+    gap_min = env.light_words >= 8192 ? 20 : 2;
+    gap_max = env.light_words >= 8192 ? 400 : 8;
     hold_reset();
     env.ctl.rst_n <= 1'b1;
-    env.wait_cycles(rng.range(20, 400));
+    env.wait_cycles(rng.range(gap_min, gap_max));
     request_swap();
     env.deferred_expected++;
     expect_status(status_ready | status_pending, status_pending,
@@ -1460,7 +1495,7 @@ class sre_tb_tests_export extends sre_tb_tests;
     expect_reg(reg_epoch, 0, "EPOCH during initialization");
     expect_counter(CNT_DEFERRED, 1, "during initialization");
     request_swap();
-    env.wait_cycles(rng.range(20, 400));
+    env.wait_cycles(rng.range(gap_min, gap_max));
     request_swap();
     expect_counter(CNT_DEFERRED, 1, "after more swaps during initialization");
     env.csr.read_ok(reg_status, value);
@@ -1483,10 +1518,10 @@ class sre_tb_tests_export extends sre_tb_tests;
   // ---------------------------------------------------------------------------
   // counters
   // ---------------------------------------------------------------------------
-  // Heavy indices take one bit each, so keys share a few bucket sets and
-  // evictions are frequent. Light indices are all zero, so every light update
-  // lands on one counter per row, and maximum-length records saturate it in
-  // byte mode.
+  // Heavy indices 0 and T/2 take one bit each and the others none, so keys
+  // share a few bucket sets and evictions are frequent. Light indices are all
+  // zero, so every light update lands on one counter per row, and
+  // maximum-length records saturate it in byte mode.
   function void saturating_records(ref bit [383:0] recs[$], input int unsigned count);
     for (int i = 0; i < count; i++) begin
       bit [383:0] rec;
@@ -1516,8 +1551,10 @@ class sre_tb_tests_export extends sre_tb_tests;
     set_rates(100, 100, 70);
     env.ring_count = 4;
     words = env.random_matrix();
-    for (int c = 0; c < 76; c++)
-      for (int w = 0; w < 4; w++) words[4*c+w] = (c == 0 || c == 22) ? rng.next32() : 32'h0;
+    for (int c = 0; c < int'(env.hash_columns); c++)
+      for (int w = 0; w < 4; w++)
+        words[4*c+w] = (c == 0 || c == int'(env.heavy_column(env.heavy_tables / 2))) ?
+            rng.next32() : 32'h0;
 
     // high words before any low word is read
     env.reset_and_init();
@@ -1541,7 +1578,7 @@ class sre_tb_tests_export extends sre_tb_tests;
     env.check_counters();
 
     // epoch_closed, then a data error with export_done
-    page = slot_address(claim_slot) + 64'(4096 * rng.below(96));
+    page = slot_address(claim_slot) + 64'(4096 * rng.below(slot_pages()));
     inject(page, RESP_DECERR);
     swap_command(CLOSED_EXERCISE);
     begin

@@ -96,21 +96,32 @@ class sre_tb_tests_hazard extends sre_tb_tests;
   endfunction
 
   // Bit j of every heavy index below shared_bits comes from one shared
-  // column, so a key's four buckets sit at the same index, and keys with the
-  // same set number share all four. With partial set, bit shared_bits of heavy
-  // index 2 adds a column of its own, so neighbouring sets share three buckets.
-  // Light indices vary in their low light_bits bits only.
+  // column, so a key's buckets sit at the same index in every sub-table, and
+  // keys with the same set number share all of them. With partial set, bit
+  // shared_bits of heavy index 2 adds a column of its own, so neighbouring
+  // sets share three buckets. Light indices vary in their low light_bits bits
+  // only.
   function sre_tb_matrix_t set_matrix(int shared_bits, bit partial, int light_bits);
     bit [127:0] shared[11];
     set_bits    = shared_bits;
     set_partial = partial;
     foreach (shared[j]) shared[j] = rng.next128();
-    for (int t = 0; t < 4; t++)
-    for (int j = 0; j < 11; j++) columns[11*t+j] = j < shared_bits ? shared[j] : '0;
-    if (partial) columns[22+shared_bits] = rng.next128();
+    foreach (columns[c]) columns[c] = '0;
+    for (int t = 0; t < int'(env.heavy_tables); t++)
+    for (int j = 0; j < int'(env.heavy_bits); j++)
+    columns[env.heavy_column(t)+j] = j < shared_bits ? shared[j] : '0;
+    if (partial) columns[env.heavy_column(2)+shared_bits] = rng.next128();
     for (int r = 0; r < 2; r++)
-    for (int j = 0; j < 16; j++) columns[44+16*r+j] = j < light_bits ? rng.next128() : '0;
+    for (int j = 0; j < int'(env.light_bits); j++)
+    columns[env.light_column(r)+j] = j < light_bits ? rng.next128() : '0;
     return pack_columns();
+  endfunction
+
+  // matrices drawn elsewhere, for the index helpers
+  function void use_matrix(sre_tb_matrix_t words);
+    foreach (columns[c])
+    columns[c] = c < int'(env.hash_columns) ?
+        {words[4*c+3], words[4*c+2], words[4*c+1], words[4*c]} : '0;
   endfunction
 
   function int unsigned index_of(bit [127:0] key, int first_column, int bits);
@@ -121,7 +132,11 @@ class sre_tb_tests_hazard extends sre_tb_tests;
   endfunction
 
   function int unsigned heavy_index(bit [127:0] key, int table_number);
-    return index_of(key, 11 * table_number, 11);
+    return index_of(key, env.heavy_column(table_number), env.heavy_bits);
+  endfunction
+
+  function int unsigned light_index(bit [127:0] key, int row);
+    return index_of(key, env.light_column(row), env.light_bits);
   endfunction
 
   function int unsigned set_of(bit [127:0] key);
@@ -219,9 +234,9 @@ class sre_tb_tests_hazard extends sre_tb_tests;
   endfunction
 
   function bit resident(bit [127:0] key);
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < int'(env.heavy_tables); t++) begin
       int unsigned slot;
-      slot = 2048 * t + heavy_index(key, t);
+      slot = env.heavy_depth * t + heavy_index(key, t);
       if (shadow.exists(slot) && shadow[slot].key == key) return 1'b1;
     end
     return 1'b0;
@@ -233,10 +248,11 @@ class sre_tb_tests_hazard extends sre_tb_tests;
     bit             flagged;
     int             smallest;
 
-    for (int t = 0; t < 4; t++) slot[t] = 2048 * t + heavy_index(key, t);
+    for (int t = 0; t < int'(env.heavy_tables); t++)
+    slot[t] = env.heavy_depth * t + heavy_index(key, t);
 
     // match
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < int'(env.heavy_tables); t++) begin
       if (shadow.exists(slot[t]) && shadow[slot[t]].key == key) begin
         bucket = shadow[slot[t]];
         if (bucket.plus + increment > VOTE_MAX) begin
@@ -252,7 +268,7 @@ class sre_tb_tests_hazard extends sre_tb_tests;
 
     // install
     flagged = 1'b0;
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < int'(env.heavy_tables); t++) begin
       if (!shadow.exists(slot[t])) begin
         bucket.key = key;
         bucket.plus = increment;
@@ -266,7 +282,7 @@ class sre_tb_tests_hazard extends sre_tb_tests;
 
     // charge
     smallest = 0;
-    for (int t = 1; t < 4; t++)
+    for (int t = 1; t < int'(env.heavy_tables); t++)
     if (shadow[slot[t]].plus < shadow[slot[smallest]].plus) smallest = t;
     bucket = shadow[slot[smallest]];
     if (bucket.minus + increment >= (bucket.plus << shadow_lambda_log2)) begin
@@ -680,6 +696,7 @@ class sre_tb_tests_hazard extends sre_tb_tests;
     };
     int unsigned record_count = 10000;
 
+    env.require_default_size("hazards");
     set_rates(100, 100, 75);
     env.sink.stall_permille = 0;
     foreach (pair_total[d, p, c]) pair_total[d][p][c] = 0;
@@ -828,9 +845,10 @@ class sre_tb_tests_hazard extends sre_tb_tests;
   task light_saturation();
     sre_tb_matrix_t words;
 
+    env.require_default_size("light_saturation");
     set_rates(100, 100, 80);
     words = set_matrix(2, 1'b0, 2);
-    columns[60+2] = rng.next128();
+    columns[env.light_column(1)+2] = rng.next128();
     words = pack_columns();
     env.bring_up(words, 0, 0, 1, 1'b1);
     fill_sets(3, 28);
@@ -1091,6 +1109,7 @@ class sre_tb_tests_hazard extends sre_tb_tests;
     bit              [143:0] qrys             [$];
     longint                  started;
 
+    env.require_default_size("big_flow");
     set_rates(100, 100, 80);
     words = set_matrix(1, 1'b0, 16);
     env.bring_up(words, 0, 1, 5, 1'b1);
@@ -1199,23 +1218,151 @@ class sre_tb_tests_hazard extends sre_tb_tests;
     env.finish(2, 250, "big_flow");
   endtask
 
+  // ===========================================================================
+  // vplus_saturation_packets
+  // ===========================================================================
+  // No simulation can send the 2^36 records that fill vote+ in packet mode, so
+  // key K is written into its own bucket of sub-table 0 through the back door,
+  // in the state that 2^36 - 4 records of K alone would have left: vote+
+  // 2^36 - 4, vote- zero, flag clear and its own light indices, in the active
+  // bank after initialization. The model takes the same bucket word. Three
+  // records then fill vote+ exactly, and each later record of K overflows:
+  // vote+ holds, the flag is set, the record's unit goes to K's light counters
+  // (which saturate at 255), and the vote+ saturation counter counts it. Other
+  // keys install around K, queries follow every step, and the epoch is
+  // exported.
+  task vplus_saturation_packets();
+    sre_tb_matrix_t          words;
+    int unsigned             big;
+    int unsigned             others       [$];
+    int unsigned             bank;
+    int unsigned             status;
+    int unsigned             overflows;
+    bit              [127:0] key;
+    bit              [255:0] word;
+    bit              [127:0] response;
+    bit              [383:0] recs         [$];
+    bit              [143:0] qrys         [$];
+    longint unsigned         value;
+    longint unsigned         light_before;
+
+    set_rates(100, 100, 80);
+    words = env.random_matrix();
+    use_matrix(words);
+    env.bring_up(words, 0, 0, 3, 1'b1);
+    big = new_key();
+    key = keys[big];
+
+    // other keys keep away from K's light counters
+    while (others.size() < 40) begin
+      int id;
+      id = new_key();
+      if (light_index(
+              keys[id], 0
+          ) != light_index(
+              key, 0
+          ) && light_index(
+              keys[id], 1
+          ) != light_index(
+              key, 1
+          ))
+        others.push_back(id);
+    end
+    response_monitor();
+
+    // K as 2^36 - 4 matches would have left it
+    env.wait_quiet(20000);
+    env.wait_exports();
+    env.csr.read_ok(reg_status, status);
+    bank = field_get(status, status_bank);
+    if (bank != (env.sb.epoch & 1))
+      env.fail($sformatf("STATUS bank %0d in epoch %0d", bank, env.sb.epoch));
+    word          = '0;
+    word[127:0]   = key;
+    word[163:128] = 36'(VOTE_MAX - 3);
+    word[201]     = 1'b1;
+    word[217:202] = 16'(light_index(key, 0));
+    word[233:218] = 16'(light_index(key, 1));
+    env.preload_bucket(bank, 0, heavy_index(key, 0), word);
+    $display(
+        "[%0d] vplus_saturation_packets: key %032h preloaded into bank %0d, sub-table 0 bucket %0d, light indices %0d %0d",
+        env.ctl.cycle, key, bank, heavy_index(key, 0), light_index(key, 0), light_index(key, 1));
+    query_alone(key, response);
+    expect_response("preloaded vote+ 2^36 - 4", response, 1'b1, 1'b0, VOTE_MAX - 3);
+
+    // exact fill, with other keys between
+    recs.delete();
+    for (int i = 0; i < 3; i++) begin
+      recs.push_back(record_of(big, 32'(draw_length(LENGTHS_TYPICAL))));
+      recs.push_back(record_of(others[rng.below(others.size())], 32'(draw_length(LENGTHS_TYPICAL))
+                     ));
+    end
+    records_alone(recs);
+    query_alone(key, response);
+    expect_response("vote+ filled to 2^36 - 1", response, 1'b1, 1'b0, VOTE_MAX);
+    env.read_counter(CNT_VPLUS_SAT, value);
+    if (value != 0) env.fail($sformatf("VPLUS_SAT reads %0d before any overflow", value));
+
+    // the first overflow
+    light_before = sre_model_counter(CNT_LIGHT_SAT);
+    recs.delete();
+    recs.push_back(record_of(big, 32'(draw_length(LENGTHS_TYPICAL))));
+    records_alone(recs);
+    overflows = 1;
+    query_alone(key, response);
+    expect_response("first overflow", response, 1'b1, 1'b1, VOTE_MAX + 1);
+    env.read_counter(CNT_VPLUS_SAT, value);
+    if (value != 1) env.fail($sformatf("VPLUS_SAT reads %0d after the first overflow", value));
+
+    // overflows back to back and between other keys, queries close behind,
+    // until K's light counters have lost 45 units each
+    recs.delete();
+    qrys.delete();
+    for (int i = 0; i < 299; i++) begin
+      recs.push_back(record_of(big, 32'(draw_length(LENGTHS_TYPICAL))));
+      if (rng.chance(30))
+        recs.push_back(record_of(others[rng.below(others.size())], 32'(draw_length(LENGTHS_TYPICAL))
+                       ));
+    end
+    overflows += 299;
+    for (int i = 0; i < 24; i++)
+      qrys.push_back(env.make_query(rng.chance(60) ? key : keys[others[rng.below(others.size())]]));
+    env.run_traffic(recs, qrys);
+    query_alone(key, response);
+    expect_response("after 300 overflows", response, 1'b1, 1'b1, VOTE_MAX + 255);
+    env.read_counter(CNT_VPLUS_SAT, value);
+    if (value != 64'(overflows))
+      env.fail($sformatf("VPLUS_SAT reads %0d after %0d overflows", value, overflows));
+    if (sre_model_counter(CNT_LIGHT_SAT) - light_before != 45)
+      env.fail($sformatf(
+               "the model counts %0d light saturations, 45 expected",
+               sre_model_counter(
+                   CNT_LIGHT_SAT
+               ) - light_before
+               ));
+    env.check_counters();
+
+    env.command_swap();
+    env.finish(2, 26, "vplus_saturation_packets");
+  endtask
 
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual function bit has(string name);
     return name inside {"hazards", "one_bucket", "light_saturation", "vplus_saturation_bytes",
-                        "big_flow"};
+                        "big_flow", "vplus_saturation_packets"};
   endfunction
 
   virtual task run(string name);
     case (name)
-      "hazards":                hazards();
-      "one_bucket":             one_bucket();
-      "light_saturation":       light_saturation();
-      "vplus_saturation_bytes": vplus_saturation_bytes();
-      "big_flow":               big_flow();
-      default:                  $fatal(1, "unknown test %s", name);
+      "hazards":                  hazards();
+      "one_bucket":               one_bucket();
+      "light_saturation":         light_saturation();
+      "vplus_saturation_bytes":   vplus_saturation_bytes();
+      "big_flow":                 big_flow();
+      "vplus_saturation_packets": vplus_saturation_packets();
+      default:                    $fatal(1, "unknown test %s", name);
     endcase
   endtask
 endclass

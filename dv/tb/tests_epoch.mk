@@ -4,7 +4,7 @@
 # For each test: TB_TESTS += name, TB_SEED_name and TB_CYCLES_name.
 
 TB_TESTS += qry_saturated rec_idle_rate rsp_stall query_evict swap_in_flight \
-            cfg_rewrite cfg_commit_race export_disabled
+            cfg_rewrite cfg_commit_race export_disabled epoch_length
 
 TB_SEED_qry_saturated   := 101
 TB_SEED_rec_idle_rate   := 103
@@ -14,6 +14,7 @@ TB_SEED_swap_in_flight  := 113
 TB_SEED_cfg_rewrite     := 127
 TB_SEED_cfg_commit_race := 131
 TB_SEED_export_disabled := 137
+TB_SEED_epoch_length    := 139
 
 TB_CYCLES_qry_saturated   := 400000
 TB_CYCLES_rec_idle_rate   := 400000
@@ -23,3 +24,4 @@ TB_CYCLES_swap_in_flight  := 400000
 TB_CYCLES_cfg_rewrite     := 800000
 TB_CYCLES_cfg_commit_race := 600000
 TB_CYCLES_export_disabled := 600000
+TB_CYCLES_epoch_length    := 600000
