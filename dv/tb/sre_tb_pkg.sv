@@ -23,6 +23,7 @@ package sre_tb_pkg;
   `include "sre_tb_tests_epoch.svh"
   `include "sre_tb_tests_export.svh"
   `include "sre_tb_tests_accuracy.svh"
+  `include "sre_tb_tests_axil.svh"
 
 endpackage
 

@@ -2,8 +2,13 @@
 // tb_top.sv : Sunrise-ES top-level testbench
 // =============================================================================
 `timescale 1ns / 1ps
+`include "sre_defs.vh"
 
-module tb_top;
+module tb_top #(
+    parameter int HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter int HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter int LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+);
   import sre_tb_pkg::*;
 
   logic clk;
@@ -20,7 +25,11 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  sre_top u_dut (
+  sre_top #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_dut (
       .clk              (clk),
       .rst_n            (ctl.rst_n),
       .s_axis_rec_tvalid(rec_if.tvalid),
@@ -74,6 +83,55 @@ module tb_top;
   );
 
   // ---------------------------------------------------------------------------
+  // Heavy bucket back door
+  // ---------------------------------------------------------------------------
+  // Bucket i of a sub-table sits in tile row i / 128 at address i % 128, and
+  // tile column c holds bits 64c + 63 to 64c. The word is written at the
+  // falling edge, away from the design's own writes.
+  localparam int TILE_DEPTH = 128;
+  localparam int TILE_ROWS = (HEAVY_DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int TILE_COLUMNS = 4;
+
+  initial ctl.preload_valid = 1'b0;
+
+  // the bound heavy checker mirrors every bucket write at the RAM ports, so
+  // it takes the preloaded word as well
+  always @(negedge clk)
+    if (ctl.preload_valid)
+      u_dut.u_heavy.u_sre_heavy_checker.mirror[ctl.preload_bank][ctl.preload_table]
+          [ctl.preload_index] = ctl.preload_word;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_preload_bank
+    for (genvar table_number = 0; table_number < HEAVY_TABLES; table_number++) begin : g_preload_table
+      for (genvar row = 0; row < TILE_ROWS; row++) begin : g_preload_row
+        for (genvar column = 0; column < TILE_COLUMNS; column++) begin : g_preload_column
+          always @(negedge clk)
+            if (ctl.preload_valid && ctl.preload_bank == bank &&
+                ctl.preload_table == table_number && ctl.preload_index / TILE_DEPTH == row)
+              u_dut.u_heavy.u_store.g_bank[bank].g_table[table_number].u_ram.g_tiles.g_row[row]
+                  .g_col[column].u_tile.mem[ctl.preload_index % TILE_DEPTH] =
+                  ctl.preload_word[64*column+:64];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  sre_tb_cover u_cover (
+      .ctl       (ctl),
+      .rec_tvalid(rec_if.tvalid),
+      .rec_tready(rec_if.tready),
+      .qry_tvalid(qry_if.tvalid),
+      .qry_tready(qry_if.tready),
+      .rsp_tvalid(rsp_if.tvalid),
+      .rsp_tready(rsp_if.tready),
+      .axil_if   (axil_if),
+      .axi_if    (axi_if)
+  );
+
+  // ---------------------------------------------------------------------------
   // Cycle count and watchdog
   // ---------------------------------------------------------------------------
   longint max_cycles;
@@ -107,6 +165,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   initial begin
     string           name;
+    string           body;
     longint unsigned seed;
     sre_tb_tests     groups[$];
     sre_tb_tests     tests;
@@ -114,6 +173,7 @@ module tb_top;
     sre_tb_tests_epoch    epochs;
     sre_tb_tests_export   exports;
     sre_tb_tests_accuracy accuracy;
+    sre_tb_tests_axil     axil;
 
     ctl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "+TEST=<name> is required");
@@ -123,17 +183,36 @@ module tb_top;
 
     regs_load();
     env   = new(ctl, rec_if, qry_if, rsp_if, axil_if, axi_if, seed);
+    env.set_sizes(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+    env.set_test_name(name);
     tests    = new(env, seed);
     hazard   = new(env, seed);
     epochs   = new(env, seed);
     exports  = new(env, seed);
     accuracy = new(env, seed);
-    groups   = '{tests, hazard, epochs, exports, accuracy};
+    axil     = new(env, seed);
+    groups   = '{tests, hazard, epochs, exports, accuracy, axil};
     tests    = null;
-    foreach (groups[i]) if (tests == null && groups[i].has(name)) tests = groups[i];
+    body = small_body(name);
+    if (body != name && env.default_size())
+      $fatal(1, "%s runs at a reduced size, and this build has the default size", name);
+    foreach (groups[i]) if (tests == null && groups[i].has(body)) tests = groups[i];
     if (tests == null) $fatal(1, "unknown test %s", name);
     env.start_components();
-    tests.run(name);
+    tests.run(body);
     $finish;
   end
+
+  // Reduced-size tests run the body of a default-size test, named after the
+  // prefix small_, apart from two shorter names.
+  function automatic string small_body(string name);
+    string rest;
+    if (name.len() <= 6 || name.substr(0, 5) != "small_") return name;
+    rest = name.substr(6, name.len() - 1);
+    case (rest)
+      "random": return "random_100k";
+      "export": return "export_errors";
+      default:  return rest;
+    endcase
+  endfunction
 endmodule
