@@ -166,3 +166,82 @@ specification. The plan was changed as stated.
        test at every distance, and the reference model self-test ``reinstall``
        with its random runs, which check that no unsaturated flow falls
        short.
+
+4. Review of the Size Parameters and Register Changes
+=====================================================
+
+The size parameters, the registered AXI4-Lite readies and the exact timer
+epochs changed the specification, so the changed sections were reviewed the
+same way, from the requirements and the specification alone. The findings
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - CR-1
+     - The arm bit is set and a CFG_MODE write is due in the cycle before a
+       commit. Whether it is held, and for how long, decides whether the
+       commit is armed, and a hold tied to a waiting swap could block a
+       CONSUMER write that the swap itself waits for.
+     - Serious
+     - The hold window is the cycle before the commit and the commit cycle,
+       and a held write is carried out in the cycle after the commit. A
+       waiting swap holds no write.
+     - Tests ``cfg_commit_race`` and ``axil_commit_holdoff``.
+   * - CR-2
+     - A CLOSED read due in the commit cycle, or near the end of the drain,
+       can return either epoch's totals at an unstated time.
+     - Serious
+     - A CLOSED read due in the commit cycle or the 16 cycles after it is
+       carried out 17 cycles after the commit. Every other read answers two
+       cycles after its address handshake.
+     - Epoch unit test: a CLOSED read in the drain is carried out 17 cycles
+       after the commit.
+   * - CR-3
+     - Low word of one counter read, then low word of another, then the high
+       word of the first. A shared latch returns the wrong high word.
+     - Serious
+     - Each counter has a latch of its own.
+     - Epoch unit test: the high word of one counter read after the low word
+       of another returns its own latch.
+   * - CR-4
+     - A timer request meets the cycle in which the old bank becomes free. The
+       commit cycle and the deferred count cannot be predicted.
+     - Moderate
+     - The specification gives the commit two cycles after the first free
+       cycle and leaves the count at that exact cycle free. The testbench
+       places epoch boundaries by observation.
+     - Test ``epoch_length`` checks lengths away from the tie.
+   * - CR-5
+     - A command and a timer request in the same cycle while the bank is busy
+       could be counted once or twice.
+     - Serious
+     - They count as one request.
+     - No directed test.
+   * - CR-6
+     - A swap command carried out in the commit cycle of a timer swap could be
+       absorbed, or start the next swap.
+     - Serious
+     - A request in the cycle after the starting request is absorbed, and one
+       in the commit cycle belongs to the new epoch and waits.
+     - No directed test.
+   * - CR-7
+     - A swap command during initialization was both held without a trace and
+       counted as deferred, in two sections.
+     - Serious
+     - It waits like a deferred swap, is counted, and commits two cycles after
+       initialization ends.
+     - Test ``first_cycle`` and the epoch unit test.
+   * - CR-8
+     - At reduced sizes with ``C`` close to ``8 B`` the export writes more
+       beats than the sweep has cycles, so the default-size minimum epoch
+       length does not scale.
+     - Moderate
+     - The export time at other sizes is stated from its beat count.
+     - Reduced-size test ``small_export``.

@@ -167,15 +167,15 @@ The key is 128 bits wide and is formed by the key mode of the record's epoch.
 The four key modes are listed in the following table, where ``{a, b}`` places
 ``a`` in the upper bits.
 
-====  ==================  =======================================================  =================
-Code  Key mode            Key                                                      Counted versions
-====  ==================  =======================================================  =================
-0     IPv4 5-tuple        ``{24'h0, proto, dport, sport, dst[31:0], src[31:0]}``   4
-1     IPv6 /64 pair       ``{dst[127:64], src[127:64]}``                           6
-2     Source address      ``src`` for version 6, ``{80'h0, 16'hFFFF, src[31:0]}``  4 and 6
-                          for version 4
-3     Destination address Same as source mode with ``dst``                         4 and 6
-====  ==================  =======================================================  =================
+====  ===================  =======================================================  =================
+Code  Key mode             Key                                                      Counted versions
+====  ===================  =======================================================  =================
+0     IPv4 5-tuple         ``{24'h0, proto, dport, sport, dst[31:0], src[31:0]}``   4
+1     IPv6 /64 pair        ``{dst[127:64], src[127:64]}``                           6
+2     Source address       ``src`` for version 6, ``{80'h0, 16'hFFFF, src[31:0]}``  4 and 6
+                           for version 4
+3     Destination address  Same as source mode with ``dst``                         4 and 6
+====  ===================  =======================================================  =================
 
 A record whose version is not counted by its epoch's key mode is filtered.
 Versions other than 4 and 6 are always filtered. A filtered record is accepted
@@ -292,7 +292,8 @@ tally. An update with zero units changes no counter and no tally.
 In packet mode the vote+ limit takes 2^36 records of one flow, which no
 simulation of the block can send. The heavy unit testbench covers it by
 driving the unit's increment directly, with 65,535 per operation in packet
-mode, and no top-level test reaches it. In byte mode the limit is reached at
+mode, and the top level reaches it from a bucket preloaded into the heavy
+RAM macros by the testbench. In byte mode the limit is reached at
 the top level with about 1.05 million records of 65,535 bytes.
 
 5.2 Sequential Semantics
@@ -454,8 +455,8 @@ both banks, one light word per row and cycle, which takes ``C`` / 8 cycles
 ends, ``s_axis_rec_tready`` and ``s_axis_qry_tready`` stay low, the ready bit of
 the status register reads zero, and no export runs. The AXI4-Lite slave
 takes an access presented in the first cycle after reset in the second
-(section 11). A swap command issued during
-initialization is held until it ends (section 9.2).
+(section 11). A swap command issued during initialization waits like a
+deferred swap (section 9.2) and commits two cycles after initialization ends.
 
 9.2 Swaps
 ---------
@@ -470,13 +471,20 @@ requests in the first cycle of the epoch, when the old bank is never free, so
 such an epoch always waits. An epoch length of zero disables the timer. After
 a request the timer stops until the next swap.
 
-A request commits the swap only when initialization has ended and the other
-bank has been exported or dropped and cleared. A request that finds the other
-bank free commits two cycles later, and a request in between is absorbed.
-Otherwise the request waits,
-the deferred-swap counter increments once for it, and the swap-pending status
-bit is set. Further requests while one waits are absorbed, neither counted nor
-queued. A waiting swap commits as soon as the other bank is free.
+A command request falls in the cycle in which its control write is carried
+out, and a command and a timer request in the same cycle count as one
+request. A request commits the swap only when initialization has ended and the
+other bank has been exported or dropped and cleared. A request in cycle ``r``
+that finds the other bank free commits in cycle ``r + 2``. A request in cycle
+``r + 1`` is absorbed, and a request in the commit cycle belongs to the new
+epoch, whose old bank is never free then. Otherwise the request waits, the
+deferred-swap counter increments once for it, and the swap-pending status bit
+is set. Further requests while one waits are absorbed, neither counted nor
+queued. A waiting swap commits two cycles after the first cycle in which the
+other bank is free. The bank becomes free a few cycles after the write
+response of the completion record, or after the last word of a dropped epoch
+is cleared. That cycle is not fixed by this specification, so whether a
+request that meets it waits and is counted is free.
 
 At the commit the following happens in one cycle:
 
@@ -500,8 +508,10 @@ matrix words) and then sets the arm bit. Any write to a shadow register
 clears the arm bit, so a set that is half written is never loaded. A commit
 without the arm bit keeps the active configuration and generation. A shadow
 write that is held while a commit is being decided and its configuration
-loaded, a window of at most four cycles, is carried out after the window and
-answered then, so a shadow write lands either wholly before or wholly after
+loaded is carried out after that window and answered then. For a commit in
+cycle ``c`` the window is cycles ``c - 1`` and ``c``, so a shadow write due in
+either cycle is carried out in ``c + 1``. A swap that waits for its bank holds
+no write. A shadow write therefore lands either wholly before or wholly after
 the load. The commit samples the arm bit in the cycle before the commit cycle.
 A write that sets the arm bit in the commit cycle takes effect after the
 commit and stays set for the next commit.
@@ -594,8 +604,13 @@ the default size, so an export takes about 8,230 cycles plus the response latenc
 the completion record when the memory accepts one beat per cycle. An epoch
 that is longer than the export time plus the 16-cycle drain never defers its
 successor's swap. The minimum epoch length that never defers is 8,600 cycles
-with a memory that accepts one beat per cycle and answers every burst within
-100 cycles.
+at the default size, with a memory that accepts one beat per cycle and answers
+every burst within 100 cycles.
+
+At other sizes an export also needs one cycle per data beat, ``T B`` / 2 heavy
+beats plus ``C`` / 32 light beats, which exceeds the ``C`` / 8 cycles of the
+sweep when ``C`` is below about ``16 T B`` / 3. The export then takes about as
+many cycles as it has beats, and the minimum epoch length grows with it.
 
 10.4 Completion Record
 ----------------------
@@ -653,9 +668,9 @@ export-error counter.
 The registers are 32 bits wide at the byte addresses listed below. Reads of
 reserved bits return zero. A read or write of an address that is not listed or
 not word aligned returns SLVERR, and a write to a read-only register returns
-SLVERR and changes nothing. A read of a CLOSED register within 16 cycles of a
-commit is answered once those 16 cycles have passed, so it always returns the
-final totals of the closed epoch.
+SLVERR and changes nothing. A read of a CLOSED register that is due in a
+commit cycle ``c`` or in one of the 16 cycles after it is carried out in cycle
+``c + 17``, so it always returns the final totals of the closed epoch.
 
 An access runs through the steps listed in the following table. Cycle ``t``
 is the cycle named in the first column.
@@ -665,13 +680,14 @@ Event in cycle ``t``                       Outcome
 =========================================  ==============================================
 AW or W handshake                          That ready is low from ``t + 1`` until the
                                            cycle after the B handshake
-Both AW and W held, from cycle ``t`` on    The write is carried out in cycle ``t + 1``
-                                           (the register holds the new value from
+First cycle with both AW and W held, the   The write is carried out in cycle ``t + 1``
+cycle after the later of their handshakes  (the register holds the new value from
                                            ``t + 2``), and BVALID rises in ``t + 2``.
                                            A shadow write waits while a commit is
                                            decided and loaded (section 9.3).
 AR handshake                               The register is read in cycle ``t + 1``, and
-                                           RVALID rises in ``t + 2`` at the earliest.
+                                           RVALID rises in ``t + 2``, except for a
+                                           CLOSED register after a commit (above).
                                            ARREADY is low from ``t + 1`` until the cycle
                                            after the R handshake.
 First cycle with ``rst_n`` high            AWREADY, WREADY and ARREADY are low. They are
@@ -788,8 +804,8 @@ Bit    Cause               Raised when
 Each counter is 48 bits wide, counts from reset and wraps. Counter ``n`` has its
 low word at 0x100 + 8n and its high word (bits 47:32) at 0x104 + 8n. A read of
 the low word latches the high word of the same counter, and a read of the high
-word returns the latched value, so software reads low word first. The counters
-are listed in the following table.
+word returns the latched value, so software reads low word first. Each counter
+has a latch of its own. The counters are listed in the following table.
 
 ===  ==================  ============================================================
 n    Counter             Counts
