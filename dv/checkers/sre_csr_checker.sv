@@ -3,7 +3,12 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_csr_checker (
+module sre_csr_checker #(
+    parameter int HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter int HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter int LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS,
+    parameter int MATRIX_W       = `SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS)
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic [`SRE_CSR_ADDR_W-1:0] s_axil_awaddr,
@@ -24,6 +29,11 @@ module sre_csr_checker (
     input logic                       s_axil_rready,
     input logic                       swap_cmd,
     input logic                       armed,
+    input logic [`SRE_KEY_MODE_W-1:0] shadow_key_mode,
+    input logic                       shadow_count_mode,
+    input logic [  `SRE_LAMBDA_W-1:0] shadow_lambda_log2,
+    input logic [               31:0] shadow_epoch_length,
+    input logic [       MATRIX_W-1:0] shadow_matrix,
     input logic                       config_hold,
     input logic                       commit,
     input logic                       arm_clear,
@@ -46,8 +56,15 @@ module sre_csr_checker (
   // ---------------------------------------------------------------------------
   // Register map
   // ---------------------------------------------------------------------------
+  localparam int HASH_COLUMNS = HEAVY_TABLES * $clog2(HEAVY_DEPTH) + 2 * $clog2(LIGHT_COUNTERS);
+  localparam int MATRIX_LAST = 'h400 + 16 * HASH_COLUMNS - 4;
+  localparam int DRAIN = `SRE_DRAIN_CYCLES;
+  localparam logic [31:0] GEOMETRY = {
+    8'h00, 8'($clog2(LIGHT_COUNTERS)), 8'($clog2(HEAVY_DEPTH)), 8'(HEAVY_TABLES)
+  };
+
   function automatic logic is_matrix(logic [`SRE_CSR_ADDR_W-1:0] addr);
-    return addr[1:0] == 2'b00 && addr >= `SRE_REG_MATRIX_BASE && addr <= `SRE_REG_MATRIX_LAST;
+    return addr[1:0] == 2'b00 && 32'(addr) >= 'h400 && 32'(addr) <= MATRIX_LAST;
   endfunction
 
   function automatic logic is_counter(logic [`SRE_CSR_ADDR_W-1:0] addr);
@@ -64,6 +81,12 @@ module sre_csr_checker (
                         `SRE_REG_RING_COUNT, `SRE_REG_COMP_BASE_LO, `SRE_REG_COMP_BASE_HI};
   endfunction
 
+  function automatic logic is_closed(logic [`SRE_CSR_ADDR_W-1:0] addr);
+    return addr inside {`SRE_REG_CLOSED_EPOCH, `SRE_REG_CLOSED_RECORDS,
+                        `SRE_REG_CLOSED_FILTERED, `SRE_REG_CLOSED_BYTES_LO,
+                        `SRE_REG_CLOSED_BYTES_HI};
+  endfunction
+
   function automatic logic is_writable(logic [`SRE_CSR_ADDR_W-1:0] addr);
     return addr inside {`SRE_REG_CTRL, `SRE_REG_IRQ_STATUS, `SRE_REG_IRQ_ENABLE,
                         `SRE_REG_CONSUMER} || is_shadow(addr) || is_ring(addr);
@@ -72,79 +95,112 @@ module sre_csr_checker (
   function automatic logic is_readable(logic [`SRE_CSR_ADDR_W-1:0] addr);
     return addr inside {`SRE_REG_ID, `SRE_REG_VERSION, `SRE_REG_STATUS, `SRE_REG_EPOCH,
                         `SRE_REG_IRQ_PENDING, `SRE_REG_ACT_MODE, `SRE_REG_ACT_EPOCH_LEN,
-                        `SRE_REG_PRODUCER, `SRE_REG_FAIL_EPOCH, `SRE_REG_FAIL_SLOT,
-                        `SRE_REG_CLOSED_EPOCH, `SRE_REG_CLOSED_RECORDS,
-                        `SRE_REG_CLOSED_FILTERED, `SRE_REG_CLOSED_BYTES_LO,
-                        `SRE_REG_CLOSED_BYTES_HI} || is_writable(addr) || is_counter(addr);
+                        `SRE_REG_GEOMETRY, `SRE_REG_PRODUCER, `SRE_REG_FAIL_EPOCH,
+                        `SRE_REG_FAIL_SLOT} || is_closed(addr) || is_writable(addr) ||
+        is_counter(addr);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Reference state
   // ---------------------------------------------------------------------------
-  logic       past_valid;
-  logic       aw_fire;
-  logic       ar_fire;
-  logic       b_fire;
-  logic       r_fire;
-  logic       write_open;
-  logic       read_open;
-  logic [1:0] expected_bresp;
-  logic [1:0] expected_rresp;
-  logic       write_error;
-  logic       ctrl_write;
-  logic       arm_write;
-  logic       shadow_write;
-  logic       ring_locked;
-  logic [3:0] irq_cause;
+  // The held flags follow the handshakes alone. A write is due one cycle
+  // after both halves are held, and a read in the cycle after its address.
+  logic                       past_valid;
+  logic                       aw_fire;
+  logic                       w_fire;
+  logic                       ar_fire;
+  logic                       b_fire;
+  logic                       r_fire;
+  logic                       aw_held;
+  logic                       w_held;
+  logic                       ar_held;
+  logic                       both_held_before;
+  logic                       bvalid_before;
+  logic [`SRE_CSR_ADDR_W-1:0] write_addr;
+  logic [               31:0] write_data;
+  logic [`SRE_CSR_ADDR_W-1:0] read_addr;
+  logic                       write_due;
+  logic                       write_blocked;
+  logic                       write_error;
+  logic                       write_done;
+  logic                       read_due;
+  logic                       read_blocked;
+  logic [            DRAIN:1] commit_history;
+  logic                       ring_locked;
+  logic                       ctrl_done;
+  logic                       arm_done;
+  logic                       shadow_done;
+  logic [     `SRE_IRQ_W-1:0] irq_cause;
 
   assign aw_fire = s_axil_awvalid && s_axil_awready;
+  assign w_fire = s_axil_wvalid && s_axil_wready;
   assign ar_fire = s_axil_arvalid && s_axil_arready;
   assign b_fire = s_axil_bvalid && s_axil_bready;
   assign r_fire = s_axil_rvalid && s_axil_rready;
 
+  assign write_due = aw_held && w_held && both_held_before && !s_axil_bvalid;
+  assign write_blocked = config_hold && is_shadow(write_addr);
   assign ring_locked = export_enable || export_busy;
   assign write_error = !is_writable(
-      s_axil_awaddr
+      write_addr
   ) || (is_ring(
-      s_axil_awaddr
-  ) && ring_locked) || (s_axil_awaddr == `SRE_REG_CONSUMER && s_axil_wdata >= 32'(ring_count));
-  assign ctrl_write = aw_fire && s_axil_awaddr == `SRE_REG_CTRL;
-  assign arm_write = ctrl_write && s_axil_wdata[`SRE_CTRL_ARM_BIT];
-  assign shadow_write = aw_fire && is_shadow(s_axil_awaddr);
+      write_addr
+  ) && ring_locked) || (write_addr == `SRE_REG_CONSUMER && write_data >= 32'(ring_count));
+
+  assign read_due = ar_held && !s_axil_rvalid;
+  assign read_blocked = is_closed(read_addr) && (commit || commit_history != '0);
+
+  // a write carried out in the previous cycle, seen as the rise of BVALID
+  assign write_done = past_valid && s_axil_bvalid && !bvalid_before;
+  assign ctrl_done = write_done && s_axil_bresp == `SRE_RESP_OKAY && write_addr == `SRE_REG_CTRL;
+  assign arm_done = ctrl_done && write_data[`SRE_CTRL_ARM_BIT];
+  assign shadow_done = write_done && s_axil_bresp == `SRE_RESP_OKAY && is_shadow(write_addr);
   assign irq_cause = {ev_comp_error, ev_data_error, ev_export_done, commit};
 
   always_ff @(posedge clk) begin
-    past_valid <= rst_n;
+    past_valid    <= rst_n;
+    bvalid_before <= s_axil_bvalid;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_open     <= 1'b0;
-      read_open      <= 1'b0;
-      expected_bresp <= `SRE_RESP_OKAY;
-      expected_rresp <= `SRE_RESP_OKAY;
+      aw_held          <= 1'b0;
+      w_held           <= 1'b0;
+      ar_held          <= 1'b0;
+      both_held_before <= 1'b0;
+      write_addr       <= '0;
+      write_data       <= '0;
+      read_addr        <= '0;
+      commit_history   <= '0;
     end else begin
+      aw_held          <= aw_fire || (aw_held && !b_fire);
+      w_held           <= w_fire || (w_held && !b_fire);
+      ar_held          <= ar_fire || (ar_held && !r_fire);
+      both_held_before <= aw_held && w_held && !b_fire;
+      commit_history   <= {commit_history[DRAIN-1:1], commit};
       if (aw_fire) begin
-        write_open     <= 1'b1;
-        expected_bresp <= write_error ? `SRE_RESP_SLVERR : `SRE_RESP_OKAY;
-      end else if (b_fire) begin
-        write_open <= 1'b0;
+        write_addr <= s_axil_awaddr;
+      end
+      if (w_fire) begin
+        write_data <= s_axil_wdata;
       end
       if (ar_fire) begin
-        read_open      <= 1'b1;
-        expected_rresp <= is_readable(s_axil_araddr) ? `SRE_RESP_OKAY : `SRE_RESP_SLVERR;
-      end else if (r_fire) begin
-        read_open <= 1'b0;
+        read_addr <= s_axil_araddr;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // AXI4-Lite slave handshakes
+  // Readies
   // ---------------------------------------------------------------------------
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("sre_csr: ready high during reset");
+
+  a_no_accept_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !past_valid |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("sre_csr: ready high in the first cycle after reset");
 
   a_no_response_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !past_valid |-> !s_axil_bvalid && !s_axil_rvalid)
@@ -156,27 +212,36 @@ module sre_csr_checker (
   ))
   else $error("sre_csr: unknown handshake output");
 
-  a_aw_w_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awready == s_axil_wready && (!s_axil_awready || s_axil_awvalid && s_axil_wvalid))
-  else $error("sre_csr: write address and data not accepted together");
+  a_awready :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> s_axil_awready == !aw_held)
+  else $error("sre_csr: awready %0d with a write address held %0d", s_axil_awready, aw_held);
 
-  a_ar_ready_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> s_axil_arvalid)
-  else $error("sre_csr: arready without arvalid");
+  a_wready :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> s_axil_wready == !w_held)
+  else $error("sre_csr: wready %0d with write data held %0d", s_axil_wready, w_held);
 
-  a_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_fire || ar_fire |-> !write_open && !read_open && !(aw_fire && ar_fire))
-  else $error("sre_csr: access accepted while another is outstanding");
+  a_arready :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> s_axil_arready == !ar_held)
+  else $error("sre_csr: arready %0d with a read held %0d", s_axil_arready, ar_held);
 
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
   a_bvalid_with_write :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> write_open)
-  else $error("sre_csr: bvalid without an accepted write");
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> aw_held && w_held)
+  else $error("sre_csr: bvalid without a held write");
 
   a_rvalid_with_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> read_open)
-  else $error("sre_csr: rvalid without an accepted read");
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_held)
+  else $error("sre_csr: rvalid without a held read");
+
+  a_one_b :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |=> !s_axil_bvalid)
+  else $error("sre_csr: second write response for one write");
+
+  a_one_r :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |=> !s_axil_rvalid)
+  else $error("sre_csr: second read response for one read");
 
   a_bvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -192,17 +257,53 @@ module sre_csr_checker (
   ))
   else $error("sre_csr: read response dropped or changed before rready");
 
+  a_write_carried_out :
+  assert property (@(posedge clk) disable iff (!rst_n) write_due && !write_blocked |=> s_axil_bvalid)
+  else $error("sre_csr: write to 0x%03h not carried out one cycle after both halves", write_addr);
+
+  a_write_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) write_due && write_blocked |=> !s_axil_bvalid)
+  else $error("sre_csr: shadow write to 0x%03h carried out during config_hold", write_addr);
+
+  a_write_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) write_done |-> $past(
+      write_due && !write_blocked
+  ))
+  else $error("sre_csr: write response before the write was due");
+
   a_bresp :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == expected_bresp)
-  else $error("sre_csr: bresp %0d, expected %0d", s_axil_bresp, expected_bresp);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      write_done |-> s_axil_bresp == ($past(
+      write_error
+  ) ? `SRE_RESP_SLVERR : `SRE_RESP_OKAY))
+  else $error("sre_csr: bresp %0d for 0x%03h", s_axil_bresp, write_addr);
+
+  a_read_carried_out :
+  assert property (@(posedge clk) disable iff (!rst_n) read_due && !read_blocked |=> s_axil_rvalid)
+  else $error("sre_csr: read of 0x%03h not carried out in the cycle after its address", read_addr);
+
+  a_read_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) read_due && read_blocked |=> !s_axil_rvalid)
+  else $error("sre_csr: read of 0x%03h answered within the drain after a commit", read_addr);
 
   a_rresp :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == expected_rresp)
-  else $error("sre_csr: rresp %0d, expected %0d", s_axil_rresp, expected_rresp);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid |-> s_axil_rresp == (is_readable(
+      read_addr
+  ) ? `SRE_RESP_OKAY : `SRE_RESP_SLVERR))
+  else $error("sre_csr: rresp %0d for 0x%03h", s_axil_rresp, read_addr);
 
-  a_write_responds :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |=> s_axil_bvalid)
-  else $error("sre_csr: write response not in the cycle after the write");
+  a_rdata_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && read_addr inside {`SRE_REG_ID, `SRE_REG_VERSION, `SRE_REG_GEOMETRY} |->
+      s_axil_rdata == (read_addr == `SRE_REG_ID ? `SRE_ID_VALUE :
+                       read_addr == `SRE_REG_VERSION ? `SRE_VERSION_VALUE : GEOMETRY))
+  else $error("sre_csr: read of 0x%03h returned 0x%08h", read_addr, s_axil_rdata);
+
+  a_rdata_error_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && s_axil_rresp == `SRE_RESP_SLVERR |-> s_axil_rdata == '0)
+  else $error("sre_csr: SLVERR read of 0x%03h returned data", read_addr);
 
   // ---------------------------------------------------------------------------
   // Master side, checked to catch a driver that breaks the protocol
@@ -231,34 +332,37 @@ module sre_csr_checker (
   // ---------------------------------------------------------------------------
   // Shadow writes and arming
   // ---------------------------------------------------------------------------
-  a_no_shadow_write_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_write |-> !config_hold)
-  else $error("sre_csr: shadow write at 0x%03h accepted during config_hold", s_axil_awaddr);
+  a_shadow_stable_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) config_hold |=> $stable(
+      {shadow_key_mode, shadow_count_mode, shadow_lambda_log2, shadow_epoch_length, shadow_matrix}
+  ))
+  else $error("sre_csr: shadow configuration written inside the hold window");
+
+  a_shadow_changes_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !$stable(
+      {shadow_key_mode, shadow_count_mode, shadow_lambda_log2, shadow_epoch_length, shadow_matrix}
+  ) |-> shadow_done)
+  else $error("sre_csr: shadow configuration changed without a shadow write");
 
   a_shadow_write_disarms :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_write |=> !armed)
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_done |-> !armed)
   else $error("sre_csr: arm bit still set after a shadow write");
 
   a_arm_write_arms :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_write |=> armed)
+  assert property (@(posedge clk) disable iff (!rst_n) arm_done |-> armed)
   else $error("sre_csr: arm write did not set the arm bit");
 
   a_arm_clear_disarms :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_clear && !arm_write |=> !armed)
-  else $error("sre_csr: arm_clear did not clear the arm bit");
+  assert property (@(posedge clk) disable iff (!rst_n) arm_clear |=> armed == arm_done)
+  else $error("sre_csr: arm_clear and a same-cycle arm write left arm bit %0d", armed);
 
   a_arm_rises_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
-      armed
-  ) |-> $past(
-      arm_write
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(armed) |-> arm_done)
   else $error("sre_csr: arm bit set without a control write");
 
   a_swap_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) swap_cmd == $past(
-      ctrl_write && s_axil_wdata[`SRE_CTRL_SWAP_BIT]
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      swap_cmd == (write_due && write_addr == `SRE_REG_CTRL && write_data[`SRE_CTRL_SWAP_BIT]))
   else $error("sre_csr: swap_cmd does not follow a control write with the swap bit");
 
   // ---------------------------------------------------------------------------
@@ -267,26 +371,23 @@ module sre_csr_checker (
   a_ring_locked :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !$stable(
       {slot_base, slot_stride, ring_count, comp_base}
-  ) |-> $past(
-      aw_fire && is_ring(s_axil_awaddr) && !ring_locked
+  ) |-> write_done && s_axil_bresp == `SRE_RESP_OKAY && is_ring(
+      write_addr
   ))
   else $error("sre_csr: ring register changed without an allowed write");
 
   a_ring_reset :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ring_reset == $past(
-      aw_fire && (s_axil_awaddr == `SRE_REG_RING_COUNT || s_axil_awaddr == `SRE_REG_SLOT_STRIDE) &&
-      !ring_locked
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      ring_reset == (write_done && s_axil_bresp == `SRE_RESP_OKAY &&
+                     (write_addr == `SRE_REG_RING_COUNT || write_addr == `SRE_REG_SLOT_STRIDE)))
   else $error("sre_csr: ring_reset does not follow an accepted slot count or stride write");
 
   a_consumer_change :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !$stable(
       consumer_index
-  ) |-> $past(
-      aw_fire && !write_error &&
-      (s_axil_awaddr == `SRE_REG_CONSUMER || s_axil_awaddr == `SRE_REG_RING_COUNT ||
-       s_axil_awaddr == `SRE_REG_SLOT_STRIDE)
-  ))
+  ) |-> write_done && s_axil_bresp == `SRE_RESP_OKAY &&
+      (write_addr == `SRE_REG_CONSUMER || write_addr == `SRE_REG_RING_COUNT ||
+       write_addr == `SRE_REG_SLOT_STRIDE))
   else $error("sre_csr: consumer index changed without an accepted write");
 
   a_consumer_zeroed :
@@ -319,67 +420,98 @@ module sre_csr_checker (
   else $error("sre_csr: IRQ_STATUS bit set without a cause");
 
   a_w1c :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_fire && s_axil_awaddr == `SRE_REG_IRQ_STATUS |=>
-      (irq_status & $past(
-      s_axil_wdata[`SRE_IRQ_W-1:0] & ~irq_cause
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      write_done && s_axil_bresp == `SRE_RESP_OKAY && write_addr == `SRE_REG_IRQ_STATUS |->
+      (irq_status & write_data[`SRE_IRQ_W-1:0] & ~$past(
+      irq_cause
   )) == '0)
   else $error("sre_csr: IRQ_STATUS bit survived a clearing write");
 
   // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
-  c_shadow_blocked :
+  c_aw_before_w :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && !w_fire && !w_held);
+
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire && !aw_fire && !aw_held);
+
+  c_aw_with_w :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && w_fire);
+
+  c_bready_low :
+  cover property (@(posedge clk) disable iff (!rst_n) (s_axil_bvalid && !s_axil_bready) [* 8]);
+
+  c_rready_low :
+  cover property (@(posedge clk) disable iff (!rst_n) (s_axil_rvalid && !s_axil_rready) [* 8]);
+
+  c_read_meets_write :
   cover property (@(posedge clk) disable iff (!rst_n)
-      config_hold && s_axil_awvalid && s_axil_wvalid && is_shadow(
-      s_axil_awaddr
-  ));
+      read_due && !read_blocked && write_due && !write_blocked && read_addr == write_addr);
+
+  c_shadow_blocked :
+  cover property (@(posedge clk) disable iff (!rst_n) write_due && write_blocked);
+
+  c_closed_read_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) read_due && read_blocked);
 
   c_arm_write_at_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) arm_write && arm_clear);
+  cover property (@(posedge clk) disable iff (!rst_n) arm_clear ##1 arm_done);
 
   c_cause_at_clear :
   cover property (@(posedge clk) disable iff (!rst_n)
-      aw_fire && s_axil_awaddr == `SRE_REG_IRQ_STATUS && irq_cause != '0);
+      write_due && !write_blocked && write_addr == `SRE_REG_IRQ_STATUS && irq_cause != '0);
+
+  c_access_after_reset :
+  cover property (@(posedge clk) !past_valid && rst_n && (s_axil_awvalid || s_axil_arvalid));
 
 endmodule
 
-bind sre_csr sre_csr_checker u_sre_csr_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .swap_cmd      (swap_cmd),
-    .armed         (armed),
-    .config_hold   (config_hold),
-    .commit        (commit),
-    .arm_clear     (arm_clear),
-    .export_enable (export_enable),
-    .slot_base     (slot_base),
-    .slot_stride   (slot_stride),
-    .ring_count    (ring_count),
-    .comp_base     (comp_base),
-    .consumer_index(consumer_index),
-    .ring_reset    (ring_reset),
-    .export_busy   (export_busy),
-    .ev_export_done(ev_export_done),
-    .ev_data_error (ev_data_error),
-    .ev_comp_error (ev_comp_error),
-    .irq_status    (irq_status_reg),
-    .irq_enable    (irq_enable_reg),
-    .irq           (irq)
+bind sre_csr sre_csr_checker #(
+    .HEAVY_TABLES  (HEAVY_TABLES),
+    .HEAVY_DEPTH   (HEAVY_DEPTH),
+    .LIGHT_COUNTERS(LIGHT_COUNTERS)
+) u_sre_csr_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axil_awaddr      (s_axil_awaddr),
+    .s_axil_awvalid     (s_axil_awvalid),
+    .s_axil_awready     (s_axil_awready),
+    .s_axil_wdata       (s_axil_wdata),
+    .s_axil_wvalid      (s_axil_wvalid),
+    .s_axil_wready      (s_axil_wready),
+    .s_axil_bresp       (s_axil_bresp),
+    .s_axil_bvalid      (s_axil_bvalid),
+    .s_axil_bready      (s_axil_bready),
+    .s_axil_araddr      (s_axil_araddr),
+    .s_axil_arvalid     (s_axil_arvalid),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_rdata       (s_axil_rdata),
+    .s_axil_rresp       (s_axil_rresp),
+    .s_axil_rvalid      (s_axil_rvalid),
+    .s_axil_rready      (s_axil_rready),
+    .swap_cmd           (swap_cmd),
+    .armed              (armed),
+    .shadow_key_mode    (shadow_key_mode),
+    .shadow_count_mode  (shadow_count_mode),
+    .shadow_lambda_log2 (shadow_lambda_log2),
+    .shadow_epoch_length(shadow_epoch_length),
+    .shadow_matrix      (shadow_matrix),
+    .config_hold        (config_hold),
+    .commit             (commit),
+    .arm_clear          (arm_clear),
+    .export_enable      (export_enable),
+    .slot_base          (slot_base),
+    .slot_stride        (slot_stride),
+    .ring_count         (ring_count),
+    .comp_base          (comp_base),
+    .consumer_index     (consumer_index),
+    .ring_reset         (ring_reset),
+    .export_busy        (export_busy),
+    .ev_export_done     (ev_export_done),
+    .ev_data_error      (ev_data_error),
+    .ev_comp_error      (ev_comp_error),
+    .irq_status         (irq_status_reg),
+    .irq_enable         (irq_enable_reg),
+    .irq                (irq)
 );

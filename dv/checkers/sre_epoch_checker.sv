@@ -3,7 +3,11 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_epoch_checker (
+module sre_epoch_checker #(
+    parameter int HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter int LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS,
+    parameter int MAINT_ADDR_W   = $clog2(LIGHT_COUNTERS / 8)
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               swap_cmd,
@@ -53,22 +57,23 @@ module sre_epoch_checker (
     input logic                               exp_maint_bank,
     input logic                               exp_maint_heavy_rd_en,
     input logic                               exp_maint_light_rd_en,
-    input logic [      `SRE_MAINT_ADDR_W-1:0] exp_maint_rd_addr,
+    input logic [           MAINT_ADDR_W-1:0] exp_maint_rd_addr,
     input logic                               exp_maint_heavy_wr_en,
     input logic                               exp_maint_light_wr_en,
-    input logic [      `SRE_MAINT_ADDR_W-1:0] exp_maint_wr_addr,
+    input logic [           MAINT_ADDR_W-1:0] exp_maint_wr_addr,
     input logic                               maint_bank,
     input logic                               maint_all_banks,
     input logic                               maint_heavy_rd_en,
     input logic                               maint_light_rd_en,
-    input logic [      `SRE_MAINT_ADDR_W-1:0] maint_rd_addr,
+    input logic [           MAINT_ADDR_W-1:0] maint_rd_addr,
     input logic                               maint_heavy_wr_en,
     input logic                               maint_light_wr_en,
-    input logic [      `SRE_MAINT_ADDR_W-1:0] maint_wr_addr
+    input logic [           MAINT_ADDR_W-1:0] maint_wr_addr
 );
 
   localparam int DRAIN = `SRE_DRAIN_CYCLES;
-  localparam int INIT_CYCLES = `SRE_LIGHT_DEPTH;
+  localparam int INIT_CYCLES = LIGHT_COUNTERS / 8;
+  localparam int SWAP_LEAD = 2;
 
   // ---------------------------------------------------------------------------
   // Reference state
@@ -83,8 +88,13 @@ module sre_epoch_checker (
   logic                       requested;
   logic [               31:0] epoch_age;
   logic [               31:0] age_now;
+  logic [               31:0] request_age;
   logic                       timer_due;
   logic                       request_now;
+  logic                       command_seen;
+  logic                       epoch_deferred;
+  logic [               31:0] closing_length;
+  logic                       timer_clean;
   logic [   `SRE_TOTAL_W-1:0] model_records   [`SRE_BANKS];
   logic [   `SRE_TOTAL_W-1:0] model_filtered  [`SRE_BANKS];
   logic [   `SRE_BYTES_W-1:0] model_bytes     [`SRE_BANKS];
@@ -96,9 +106,17 @@ module sre_epoch_checker (
   logic                       model_count_mode[`SRE_BANKS];
   logic [  `SRE_LAMBDA_W-1:0] model_lambda    [`SRE_BANKS];
 
+  // The timer requests SWAP_LEAD cycles before the epoch length has passed,
+  // and in the first cycle of the epoch when the length is that short.
   assign age_now = commit ? 32'd0 : epoch_age;
-  assign timer_due = init_done && (active_epoch_length != 32'd0) && (age_now == active_epoch_length);
+  assign request_age = active_epoch_length > SWAP_LEAD ? active_epoch_length - SWAP_LEAD : 32'd0;
+  assign timer_due = init_done && (active_epoch_length != 32'd0) && (age_now == request_age);
   assign request_now = swap_cmd || timer_due;
+
+  // An epoch closed by its own timer request, with no command and no
+  // deferral on the way, lasts exactly its length. closing_length is the
+  // length before the commit cycle, which may load a new one.
+  assign timer_clean = !command_seen && !epoch_deferred && closing_length != 32'd0;
   assign export_any = exp_maint_heavy_rd_en || exp_maint_light_rd_en || exp_maint_heavy_wr_en ||
       exp_maint_light_wr_en;
 
@@ -134,13 +152,16 @@ module sre_epoch_checker (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      init_cycles   <= '0;
-      other_busy    <= 1'b0;
-      handed        <= 1'b0;
-      drained       <= 1'b0;
-      deferred_seen <= 1'b0;
-      requested     <= 1'b0;
-      epoch_age     <= '0;
+      init_cycles    <= '0;
+      other_busy     <= 1'b0;
+      handed         <= 1'b0;
+      drained        <= 1'b0;
+      deferred_seen  <= 1'b0;
+      requested      <= 1'b0;
+      epoch_age      <= '0;
+      command_seen   <= 1'b0;
+      epoch_deferred <= 1'b0;
+      closing_length <= '0;
       for (int b = 0; b < `SRE_BANKS; b++) begin
         model_records[b]   <= '0;
         model_filtered[b]  <= '0;
@@ -187,6 +208,17 @@ module sre_epoch_checker (
         epoch_age <= age_now + 1;
       end
 
+      closing_length <= active_epoch_length;
+
+      // commands and deferrals of the running epoch
+      if (commit) begin
+        command_seen   <= swap_cmd;
+        epoch_deferred <= 1'b0;
+      end else begin
+        command_seen   <= command_seen || swap_cmd;
+        epoch_deferred <= epoch_deferred || stat_deferred;
+      end
+
       // totals of the bank each pulse names, cleared when a bank becomes active
       for (int b = 0; b < `SRE_BANKS; b++) begin
         if (stat_record && stat_bank == b[0]) begin
@@ -231,7 +263,7 @@ module sre_epoch_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_done |-> maint_all_banks && maint_light_wr_en && !maint_heavy_rd_en &&
       !maint_light_rd_en && 32'(maint_wr_addr) == init_cycles &&
-      maint_heavy_wr_en == (32'(maint_wr_addr) < `SRE_HEAVY_DEPTH))
+      maint_heavy_wr_en == (32'(maint_wr_addr) < HEAVY_DEPTH))
   else $error("sre_epoch: initialization clear out of order at cycle %0d", init_cycles);
 
   a_maint_sources_exclusive :
@@ -393,10 +425,18 @@ module sre_epoch_checker (
   else $error("sre_epoch: pending swap did not commit after the bank became free");
 
   a_timer_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_done && !commit && active_epoch_length != 32'd0 &&
-      epoch_age == active_epoch_length + 1 |-> config_hold || swap_pending)
-  else $error("sre_epoch: timer did not request after %0d cycles", active_epoch_length);
+  assert property (@(posedge clk) disable iff (!rst_n) timer_due |=> config_hold || swap_pending)
+  else $error("sre_epoch: timer of length %0d did not request", active_epoch_length);
+
+  a_timer_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      commit && timer_clean |-> epoch_age == closing_length)
+  else $error("sre_epoch: timer epoch of length %0d lasted %0d cycles", closing_length, epoch_age);
+
+  a_timer_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      commit && !command_seen |-> closing_length != 32'd0 && epoch_age >= closing_length)
+  else $error("sre_epoch: commit after %0d cycles without a command", epoch_age);
 
   // ---------------------------------------------------------------------------
   // Drain, hand-over and totals
@@ -499,6 +539,16 @@ module sre_epoch_checker (
   c_timer_commit :
   cover property (@(posedge clk) disable iff (!rst_n) timer_due && !swap_pending);
 
+  c_timer_exact :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && timer_clean);
+
+  c_short_timer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timer_due && commit && active_epoch_length <= SWAP_LEAD);
+
 endmodule
 
-bind sre_epoch sre_epoch_checker u_sre_epoch_checker (.*);
+bind sre_epoch sre_epoch_checker #(
+    .HEAVY_DEPTH   (HEAVY_DEPTH),
+    .LIGHT_COUNTERS(LIGHT_COUNTERS)
+) u_sre_epoch_checker (.*);

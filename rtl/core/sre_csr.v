@@ -3,9 +3,14 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_csr (
-    input  wire                       clk,
-    input  wire                       rst_n,
+module sre_csr #(
+    parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
+    parameter HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
+    input wire clk,
+    input wire rst_n,
+
     input  wire [`SRE_CSR_ADDR_W-1:0] s_axil_awaddr,
     input  wire [                2:0] s_axil_awprot,
     input  wire                       s_axil_awvalid,
@@ -25,29 +30,33 @@ module sre_csr (
     output wire [                1:0] s_axil_rresp,
     output wire                       s_axil_rvalid,
     input  wire                       s_axil_rready,
+
     output wire                       swap_cmd,
     output wire                       armed,
     output wire [`SRE_KEY_MODE_W-1:0] shadow_key_mode,
     output wire                       shadow_count_mode,
     output wire [  `SRE_LAMBDA_W-1:0] shadow_lambda_log2,
     output wire [               31:0] shadow_epoch_length,
-    output wire [  `SRE_MATRIX_W-1:0] shadow_matrix,
-    input  wire                       config_hold,
-    input  wire                       commit,
-    input  wire                       arm_clear,
-    input  wire                       init_done,
-    input  wire                       active_bank,
-    input  wire [`SRE_KEY_MODE_W-1:0] active_key_mode,
-    input  wire                       active_count_mode,
-    input  wire [  `SRE_LAMBDA_W-1:0] active_lambda_log2,
-    input  wire [               31:0] active_epoch_length,
-    input  wire [   `SRE_EPOCH_W-1:0] epoch_number,
-    input  wire [     `SRE_GEN_W-1:0] generation,
-    input  wire                       swap_pending,
-    input  wire [   `SRE_EPOCH_W-1:0] closed_epoch,
-    input  wire [   `SRE_TOTAL_W-1:0] closed_records,
-    input  wire [   `SRE_TOTAL_W-1:0] closed_filtered,
-    input  wire [   `SRE_BYTES_W-1:0] closed_bytes,
+
+    output wire [`SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS)-1:0] shadow_matrix,
+
+    input wire                       config_hold,
+    input wire                       commit,
+    input wire                       arm_clear,
+    input wire                       init_done,
+    input wire                       active_bank,
+    input wire [`SRE_KEY_MODE_W-1:0] active_key_mode,
+    input wire                       active_count_mode,
+    input wire [  `SRE_LAMBDA_W-1:0] active_lambda_log2,
+    input wire [               31:0] active_epoch_length,
+    input wire [   `SRE_EPOCH_W-1:0] epoch_number,
+    input wire [     `SRE_GEN_W-1:0] generation,
+    input wire                       swap_pending,
+    input wire [   `SRE_EPOCH_W-1:0] closed_epoch,
+    input wire [   `SRE_TOTAL_W-1:0] closed_records,
+    input wire [   `SRE_TOTAL_W-1:0] closed_filtered,
+    input wire [   `SRE_BYTES_W-1:0] closed_bytes,
+
     output wire                       export_enable,
     output wire                       light_enable,
     output wire [`SRE_AXI_ADDR_W-1:0] slot_base,
@@ -64,17 +73,18 @@ module sre_csr (
     input  wire                       ev_comp_error,
     input  wire [   `SRE_EPOCH_W-1:0] fail_epoch,
     input  wire [`SRE_RING_IDX_W-1:0] fail_slot,
-    input  wire                       stat_record,
-    input  wire                       stat_filtered,
-    input  wire                       stat_query,
-    input  wire                       stat_eviction,
-    input  wire                       stat_vplus_sat,
-    input  wire                       stat_light_sat,
-    input  wire                       stat_deferred,
-    input  wire                       stat_exported,
-    input  wire                       stat_dropped,
-    input  wire                       stat_export_error,
-    output wire                       irq
+
+    input  wire stat_record,
+    input  wire stat_filtered,
+    input  wire stat_query,
+    input  wire stat_eviction,
+    input  wire stat_vplus_sat,
+    input  wire stat_light_sat,
+    input  wire stat_deferred,
+    input  wire stat_exported,
+    input  wire stat_dropped,
+    input  wire stat_export_error,
+    output wire irq
 );
 
   // ---------------------------------------------------------------------------
@@ -89,16 +99,28 @@ module sre_csr (
   localparam COUNTER_W = `SRE_COUNTER_W;
   localparam COUNTER_HIGH_W = COUNTER_W - DATA_W;
   localparam COUNTER_SEL_W = 4;
-  localparam MATRIX_W = `SRE_MATRIX_W;
-  localparam MATRIX_INDEX_W = 9;
-  localparam MATRIX_LSB_W = MATRIX_INDEX_W + 5;
   localparam SETTLE_W = 5;
+
+  // matrix words
+  localparam MATRIX_W = `SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+  localparam MATRIX_WORDS = `SRE_MATRIX_WORDS(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+  localparam MATRIX_INDEX_W = $clog2(MATRIX_WORDS);
+  localparam MATRIX_LSB_W = MATRIX_INDEX_W + 5;
+  localparam MATRIX_SPAN = 4 * (MATRIX_WORDS - 1);
 
   // address ranges
   localparam [ADDR_W-1:0] MATRIX_BASE = `SRE_REG_MATRIX_BASE;
-  localparam [ADDR_W-1:0] MATRIX_LAST = `SRE_REG_MATRIX_LAST;
+  localparam [ADDR_W-1:0] MATRIX_LAST = MATRIX_BASE + MATRIX_SPAN[ADDR_W-1:0];
   localparam [ADDR_W-1:0] COUNTER_BASE = `SRE_REG_CNT_BASE;
   localparam [ADDR_W-1:0] COUNTER_LAST = `SRE_REG_CNT_BASE + 8 * `SRE_COUNTERS - 4;
+
+  // geometry fields
+  localparam GEO_FIELD_W = 8;
+  localparam DEPTH_LOG2 = `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
+  localparam LIGHT_LOG2 = `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
+  localparam [GEO_FIELD_W-1:0] GEO_TABLES = HEAVY_TABLES[GEO_FIELD_W-1:0];
+  localparam [GEO_FIELD_W-1:0] GEO_DEPTH_LOG2 = DEPTH_LOG2[GEO_FIELD_W-1:0];
+  localparam [GEO_FIELD_W-1:0] GEO_LIGHT_LOG2 = LIGHT_LOG2[GEO_FIELD_W-1:0];
 
   // register fields
   localparam SLOT_ALIGN = 12;
@@ -109,19 +131,27 @@ module sre_csr (
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  // bus
+  // write channel
+  reg                                awready_reg;
+  reg                                wready_reg;
+  reg                                aw_held_reg;
+  reg                                w_held_reg;
+  reg  [                 ADDR_W-1:0] write_addr_reg;
+  reg  [                 DATA_W-1:0] write_data_reg;
+  reg                                write_pending_reg;
   reg                                bvalid_reg;
   reg  [                        1:0] bresp_reg;
-  reg                                read_busy_reg;
+
+  // read channel
+  reg                                arready_reg;
+  reg                                ar_held_reg;
   reg  [                 ADDR_W-1:0] read_addr_reg;
   reg                                rvalid_reg;
   reg  [                 DATA_W-1:0] rdata_reg;
   reg  [                        1:0] rresp_reg;
-  reg                                prefer_read_reg;
   reg  [               SETTLE_W-1:0] settle_reg;
 
   // control and shadow configuration
-  reg                                swap_cmd_reg;
   reg                                armed_reg;
   reg                                export_enable_reg;
   reg                                light_enable_reg;
@@ -152,37 +182,72 @@ module sre_csr (
   reg  [COUNTERS*COUNTER_HIGH_W-1:0] counter_high_reg;
 
   // ---------------------------------------------------------------------------
-  // Access arbitration
+  // Bus handshakes
   // ---------------------------------------------------------------------------
-  wire                               idle;
-  wire                               write_is_matrix;
-  wire                               write_is_shadow;
-  wire                               write_request;
-  wire                               write_fire;
-  wire                               read_fire;
+  wire                               aw_fire;
+  wire                               w_fire;
+  wire                               b_fire;
+  wire                               ar_fire;
+  wire                               r_fire;
+  wire                               aw_held_next;
+  wire                               w_held_next;
+  wire                               ar_held_next;
   wire                               unused_inputs;
 
-  assign idle = !bvalid_reg && !read_busy_reg && !rvalid_reg;
+  // Each ready is the inverse of its held flag, one cycle late after reset so
+  // that it stays low in the first cycle with rst_n high.
+  assign aw_fire       = s_axil_awvalid && s_axil_awready;
+  assign w_fire        = s_axil_wvalid && s_axil_wready;
+  assign b_fire        = bvalid_reg && s_axil_bready;
+  assign ar_fire       = s_axil_arvalid && s_axil_arready;
+  assign r_fire        = rvalid_reg && s_axil_rready;
 
-  assign write_is_matrix = (s_axil_awaddr[1:0] == 2'b00) && (s_axil_awaddr >= MATRIX_BASE) &&
-      (s_axil_awaddr <= MATRIX_LAST);
-  assign write_is_shadow = write_is_matrix || (s_axil_awaddr == `SRE_REG_CFG_MODE) ||
-      (s_axil_awaddr == `SRE_REG_CFG_EPOCH_LEN);
-
-  // A shadow write waits while the epoch manager samples and loads the
-  // configuration, so it lands wholly before or after the load.
-  assign write_request = s_axil_awvalid && s_axil_wvalid && !(config_hold && write_is_shadow);
-
-  // Writes and reads alternate when both wait, so neither channel starves.
-  assign write_fire = rst_n && idle && write_request && !(s_axil_arvalid && prefer_read_reg);
-  assign read_fire = rst_n && idle && s_axil_arvalid && !(write_request && !prefer_read_reg);
+  assign aw_held_next  = aw_fire || (aw_held_reg && !b_fire);
+  assign w_held_next   = w_fire || (w_held_reg && !b_fire);
+  assign ar_held_next  = ar_fire || (ar_held_reg && !r_fire);
 
   // Protection and strobes carry no meaning in this block
   assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb};
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready_reg    <= 1'b0;
+      wready_reg     <= 1'b0;
+      arready_reg    <= 1'b0;
+      aw_held_reg    <= 1'b0;
+      w_held_reg     <= 1'b0;
+      ar_held_reg    <= 1'b0;
+      write_addr_reg <= {ADDR_W{1'b0}};
+      write_data_reg <= {DATA_W{1'b0}};
+      read_addr_reg  <= {ADDR_W{1'b0}};
+    end else begin
+      awready_reg <= !aw_held_next;
+      wready_reg  <= !w_held_next;
+      arready_reg <= !ar_held_next;
+      aw_held_reg <= aw_held_next;
+      w_held_reg  <= w_held_next;
+      ar_held_reg <= ar_held_next;
+
+      if (aw_fire) begin
+        write_addr_reg <= s_axil_awaddr;
+      end
+      if (w_fire) begin
+        write_data_reg <= s_axil_wdata;
+      end
+      if (ar_fire) begin
+        read_addr_reg <= s_axil_araddr;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Write decode
   // ---------------------------------------------------------------------------
+  wire                      write_is_matrix;
+  wire                      write_is_shadow;
+  wire                      write_fire;
+  wire                      write_ok;
+  wire [MATRIX_INDEX_W-1:0] write_matrix_index;
   reg                       write_ctrl;
   reg                       write_irq_status;
   reg                       write_irq_enable;
@@ -198,9 +263,13 @@ module sre_csr (
   reg                       write_ring;
   reg                       write_mapped;
   reg                       write_error;
-  wire                      write_ok;
-  wire [MATRIX_INDEX_W-1:0] write_matrix_index;
-  wire [  MATRIX_LSB_W-1:0] write_matrix_lsb;
+
+  assign write_is_matrix = (write_addr_reg[1:0] == 2'b00) && (write_addr_reg >= MATRIX_BASE) &&
+      (write_addr_reg <= MATRIX_LAST);
+  assign write_is_shadow = write_is_matrix || (write_addr_reg == `SRE_REG_CFG_MODE) ||
+      (write_addr_reg == `SRE_REG_CFG_EPOCH_LEN);
+
+  assign write_matrix_index = write_addr_reg[MATRIX_INDEX_W+1:2] - MATRIX_BASE[MATRIX_INDEX_W+1:2];
 
   always @(*) begin
     write_ctrl         = 1'b0;
@@ -216,7 +285,7 @@ module sre_csr (
     write_comp_base_hi = 1'b0;
     write_consumer     = 1'b0;
 
-    case (s_axil_awaddr)
+    case (write_addr_reg)
       `SRE_REG_CTRL:          write_ctrl = 1'b1;
       `SRE_REG_IRQ_STATUS:    write_irq_status = 1'b1;
       `SRE_REG_IRQ_ENABLE:    write_irq_enable = 1'b1;
@@ -239,37 +308,40 @@ module sre_csr (
 
     // read-only and unmapped addresses, locked ring, consumer out of range
     write_error = !write_mapped || (write_ring && (export_enable_reg || export_busy)) ||
-        (write_consumer && (s_axil_wdata >= {{(DATA_W - IDX_W) {1'b0}}, ring_count_reg}));
+        (write_consumer && (write_data_reg >= {{(DATA_W - IDX_W) {1'b0}}, ring_count_reg}));
   end
 
-  assign write_ok = write_fire && !write_error;
-
-  assign write_matrix_index = s_axil_awaddr[MATRIX_INDEX_W+1:2] - MATRIX_BASE[MATRIX_INDEX_W+1:2];
-  assign write_matrix_lsb = {write_matrix_index, 5'b00000};
-
   // ---------------------------------------------------------------------------
-  // Write response
+  // Write execution
   // ---------------------------------------------------------------------------
+  // A write is carried out one cycle after both halves are held, so the
+  // decode above starts from flops. A shadow write waits while the epoch
+  // manager samples and loads the configuration, so it lands wholly before or
+  // after the load.
+  assign write_fire = write_pending_reg && !(config_hold && write_is_shadow);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      bvalid_reg      <= 1'b0;
-      bresp_reg       <= `SRE_RESP_OKAY;
-      prefer_read_reg <= 1'b0;
+      write_pending_reg <= 1'b0;
+      bvalid_reg        <= 1'b0;
+      bresp_reg         <= `SRE_RESP_OKAY;
     end else begin
+      if (write_fire) begin
+        write_pending_reg <= 1'b0;
+      end else if (aw_held_reg && w_held_reg && !bvalid_reg) begin
+        write_pending_reg <= 1'b1;
+      end
+
       if (write_fire) begin
         bvalid_reg <= 1'b1;
         bresp_reg  <= write_error ? `SRE_RESP_SLVERR : `SRE_RESP_OKAY;
-      end else if (s_axil_bready) begin
+      end else if (b_fire) begin
         bvalid_reg <= 1'b0;
-      end
-
-      if (write_fire) begin
-        prefer_read_reg <= 1'b1;
-      end else if (read_fire) begin
-        prefer_read_reg <= 1'b0;
       end
     end
   end
+
+  assign write_ok = write_fire && !write_error;
 
   // ---------------------------------------------------------------------------
   // Control and shadow configuration
@@ -281,7 +353,7 @@ module sre_csr (
   // pulses arm_clear has already sampled the bit.
   always @(*) begin
     armed_next = armed_reg;
-    if (write_ok && write_ctrl && s_axil_wdata[`SRE_CTRL_ARM_BIT]) begin
+    if (write_ok && write_ctrl && write_data_reg[`SRE_CTRL_ARM_BIT]) begin
       armed_next = 1'b1;
     end else if (write_ok && write_is_shadow) begin
       armed_next = 1'b0;
@@ -291,7 +363,7 @@ module sre_csr (
   end
 
   always @(*) begin
-    write_lambda_log2 = s_axil_wdata[`SRE_CFG_LAMBDA_LSB+:`SRE_LAMBDA_W];
+    write_lambda_log2 = write_data_reg[`SRE_CFG_LAMBDA_LSB+:`SRE_LAMBDA_W];
     if (write_lambda_log2 < `SRE_LAMBDA_LOG2_MIN) begin
       write_lambda_log2 = `SRE_LAMBDA_LOG2_MIN;
     end else if (write_lambda_log2 > `SRE_LAMBDA_LOG2_MAX) begin
@@ -301,7 +373,6 @@ module sre_csr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      swap_cmd_reg         <= 1'b0;
       armed_reg            <= 1'b0;
       export_enable_reg    <= 1'b0;
       light_enable_reg     <= 1'b0;
@@ -310,34 +381,38 @@ module sre_csr (
       cfg_lambda_log2_reg  <= LAMBDA_LOG2_RESET;
       cfg_epoch_length_reg <= {LENGTH_W{1'b0}};
     end else begin
-      swap_cmd_reg <= write_ok && write_ctrl && s_axil_wdata[`SRE_CTRL_SWAP_BIT];
-      armed_reg    <= armed_next;
+      armed_reg <= armed_next;
 
       if (write_ok && write_ctrl) begin
-        export_enable_reg <= s_axil_wdata[`SRE_CTRL_EXPORT_EN_BIT];
-        light_enable_reg  <= s_axil_wdata[`SRE_CTRL_LIGHT_EN_BIT];
+        export_enable_reg <= write_data_reg[`SRE_CTRL_EXPORT_EN_BIT];
+        light_enable_reg  <= write_data_reg[`SRE_CTRL_LIGHT_EN_BIT];
       end
 
       if (write_ok && write_cfg_mode) begin
-        cfg_key_mode_reg    <= s_axil_wdata[`SRE_CFG_KEY_MODE_LSB+:`SRE_KEY_MODE_W];
-        cfg_count_mode_reg  <= s_axil_wdata[`SRE_CFG_COUNT_MODE_BIT];
+        cfg_key_mode_reg    <= write_data_reg[`SRE_CFG_KEY_MODE_LSB+:`SRE_KEY_MODE_W];
+        cfg_count_mode_reg  <= write_data_reg[`SRE_CFG_COUNT_MODE_BIT];
         cfg_lambda_log2_reg <= write_lambda_log2;
       end
 
       if (write_ok && write_cfg_length) begin
-        cfg_epoch_length_reg <= s_axil_wdata;
+        cfg_epoch_length_reg <= write_data_reg;
       end
     end
   end
 
   // matrix words
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      matrix_reg <= {`SRE_MATRIX_WORDS{32'h0000_0000}};
-    end else if (write_ok && write_is_matrix) begin
-      matrix_reg[write_matrix_lsb+:DATA_W] <= s_axil_wdata;
+  genvar word;
+  generate
+    for (word = 0; word < MATRIX_WORDS; word = word + 1) begin : g_matrix
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          matrix_reg[word*DATA_W+:DATA_W] <= {DATA_W{1'b0}};
+        end else if (write_ok && write_is_matrix && (write_matrix_index == word)) begin
+          matrix_reg[word*DATA_W+:DATA_W] <= write_data_reg;
+        end
+      end
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Ring registers
@@ -356,29 +431,29 @@ module sre_csr (
       ring_reset_reg <= write_ok && (write_ring_count || write_slot_stride);
 
       if (write_ok && write_slot_base_lo) begin
-        slot_base_lo_reg <= s_axil_wdata[DATA_W-1:SLOT_ALIGN];
+        slot_base_lo_reg <= write_data_reg[DATA_W-1:SLOT_ALIGN];
       end
       if (write_ok && write_slot_base_hi) begin
-        slot_base_hi_reg <= s_axil_wdata;
+        slot_base_hi_reg <= write_data_reg;
       end
       if (write_ok && write_slot_stride) begin
-        slot_stride_reg <= s_axil_wdata[DATA_W-1:SLOT_ALIGN];
+        slot_stride_reg <= write_data_reg[DATA_W-1:SLOT_ALIGN];
       end
       if (write_ok && write_comp_base_lo) begin
-        comp_base_lo_reg <= s_axil_wdata[DATA_W-1:COMP_ALIGN];
+        comp_base_lo_reg <= write_data_reg[DATA_W-1:COMP_ALIGN];
       end
       if (write_ok && write_comp_base_hi) begin
-        comp_base_hi_reg <= s_axil_wdata;
+        comp_base_hi_reg <= write_data_reg;
       end
 
       if (write_ok && write_ring_count) begin
-        ring_count_reg <= s_axil_wdata[IDX_W-1:0];
+        ring_count_reg <= write_data_reg[IDX_W-1:0];
       end
 
       if (write_ok && (write_ring_count || write_slot_stride)) begin
         consumer_reg <= {IDX_W{1'b0}};
       end else if (write_ok && write_consumer) begin
-        consumer_reg <= s_axil_wdata[IDX_W-1:0];
+        consumer_reg <= write_data_reg[IDX_W-1:0];
       end
     end
   end
@@ -390,7 +465,7 @@ module sre_csr (
   wire [IRQ_W-1:0] irq_clear;
 
   assign irq_cause = {ev_comp_error, ev_data_error, ev_export_done, commit};
-  assign irq_clear = (write_ok && write_irq_status) ? s_axil_wdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
+  assign irq_clear = (write_ok && write_irq_status) ? write_data_reg[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -400,7 +475,7 @@ module sre_csr (
     end else begin
       irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_cause;
       if (write_ok && write_irq_enable) begin
-        irq_enable_reg <= s_axil_wdata[IRQ_W-1:0];
+        irq_enable_reg <= write_data_reg[IRQ_W-1:0];
       end
       irq_reg <= |(irq_status_reg & irq_enable_reg);
     end
@@ -456,17 +531,18 @@ module sre_csr (
       (read_addr_reg <= MATRIX_LAST);
   assign read_is_counter = (read_addr_reg[1:0] == 2'b00) && (read_addr_reg >= COUNTER_BASE) &&
       (read_addr_reg <= COUNTER_LAST);
-  assign read_is_closed = (read_addr_reg >= `SRE_REG_CLOSED_EPOCH) &&
-      (read_addr_reg <= `SRE_REG_CLOSED_BYTES_HI);
+  assign read_is_closed = (read_addr_reg[1:0] == 2'b00) &&
+      (read_addr_reg >= `SRE_REG_CLOSED_EPOCH) && (read_addr_reg <= `SRE_REG_CLOSED_BYTES_HI);
 
   assign read_matrix_index = read_addr_reg[MATRIX_INDEX_W+1:2] - MATRIX_BASE[MATRIX_INDEX_W+1:2];
   assign read_matrix_lsb = {read_matrix_index, 5'b00000};
   assign read_counter_index = read_addr_reg[6:3];
 
   // The closed-epoch totals settle during the drain after a commit, so a read
-  // of them waits until the drain has ended.
+  // of them waits until the drain has ended. Every other read is carried out
+  // in the cycle after its address handshake.
   assign read_wait = read_is_closed && (commit || (settle_reg != {SETTLE_W{1'b0}}));
-  assign read_done = read_busy_reg && !read_wait;
+  assign read_done = ar_held_reg && !rvalid_reg && !read_wait;
 
   always @(*) begin
     counter_low_word     = {DATA_W{1'b0}};
@@ -518,6 +594,11 @@ module sre_csr (
         read_data[`SRE_CFG_LAMBDA_LSB+:`SRE_LAMBDA_W]     = active_lambda_log2;
       end
       `SRE_REG_ACT_EPOCH_LEN: read_data = active_epoch_length;
+      `SRE_REG_GEOMETRY: begin
+        read_data[`SRE_GEO_TABLES_LSB+:GEO_FIELD_W]     = GEO_TABLES;
+        read_data[`SRE_GEO_DEPTH_LOG2_LSB+:GEO_FIELD_W] = GEO_DEPTH_LOG2;
+        read_data[`SRE_GEO_LIGHT_LOG2_LSB+:GEO_FIELD_W] = GEO_LIGHT_LOG2;
+      end
       `SRE_REG_SLOT_BASE_LO: read_data[DATA_W-1:SLOT_ALIGN] = slot_base_lo_reg;
       `SRE_REG_SLOT_BASE_HI: read_data = slot_base_hi_reg;
       `SRE_REG_SLOT_STRIDE: read_data[DATA_W-1:SLOT_ALIGN] = slot_stride_reg;
@@ -551,31 +632,20 @@ module sre_csr (
   end
 
   // ---------------------------------------------------------------------------
-  // Read channel
+  // Read response
   // ---------------------------------------------------------------------------
-  // The address is registered at the handshake and decoded in the next cycle,
-  // which keeps the 304-word read mux off the ARVALID path.
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_busy_reg <= 1'b0;
-      read_addr_reg <= {ADDR_W{1'b0}};
-      rvalid_reg    <= 1'b0;
-      rdata_reg     <= {DATA_W{1'b0}};
-      rresp_reg     <= `SRE_RESP_OKAY;
-      settle_reg    <= {SETTLE_W{1'b0}};
+      rvalid_reg <= 1'b0;
+      rdata_reg  <= {DATA_W{1'b0}};
+      rresp_reg  <= `SRE_RESP_OKAY;
+      settle_reg <= {SETTLE_W{1'b0}};
     end else begin
-      if (read_fire) begin
-        read_busy_reg <= 1'b1;
-        read_addr_reg <= s_axil_araddr;
-      end else if (read_done) begin
-        read_busy_reg <= 1'b0;
-      end
-
       if (read_done) begin
         rvalid_reg <= 1'b1;
         rdata_reg  <= read_data;
         rresp_reg  <= read_error ? `SRE_RESP_SLVERR : `SRE_RESP_OKAY;
-      end else if (s_axil_rready) begin
+      end else if (r_fire) begin
         rvalid_reg <= 1'b0;
       end
 
@@ -599,16 +669,18 @@ module sre_csr (
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign s_axil_awready      = write_fire;
-  assign s_axil_wready       = write_fire;
+  // rst_n gates the readies so that no transfer is taken in the first reset
+  // cycle, before the flops have been cleared.
+  assign s_axil_awready      = rst_n && awready_reg;
+  assign s_axil_wready       = rst_n && wready_reg;
   assign s_axil_bresp        = bresp_reg;
   assign s_axil_bvalid       = bvalid_reg;
-  assign s_axil_arready      = read_fire;
+  assign s_axil_arready      = rst_n && arready_reg;
   assign s_axil_rdata        = rdata_reg;
   assign s_axil_rresp        = rresp_reg;
   assign s_axil_rvalid       = rvalid_reg;
 
-  assign swap_cmd            = swap_cmd_reg;
+  assign swap_cmd            = write_ok && write_ctrl && write_data_reg[`SRE_CTRL_SWAP_BIT];
   assign armed               = armed_reg;
   assign shadow_key_mode     = cfg_key_mode_reg;
   assign shadow_count_mode   = cfg_count_mode_reg;

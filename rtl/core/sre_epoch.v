@@ -3,7 +3,10 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-module sre_epoch (
+module sre_epoch #(
+    parameter HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
+    parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
+) (
     input  wire                               clk,
     input  wire                               rst_n,
     input  wire                               swap_cmd,
@@ -50,21 +53,22 @@ module sre_epoch (
     output wire [           `SRE_BYTES_W-1:0] export_bytes,
     output wire [           `SRE_TOTAL_W-1:0] export_evictions,
     input  wire                               export_done,
-    input  wire                               exp_maint_bank,
-    input  wire                               exp_maint_heavy_rd_en,
-    input  wire                               exp_maint_light_rd_en,
-    input  wire [      `SRE_MAINT_ADDR_W-1:0] exp_maint_rd_addr,
-    input  wire                               exp_maint_heavy_wr_en,
-    input  wire                               exp_maint_light_wr_en,
-    input  wire [      `SRE_MAINT_ADDR_W-1:0] exp_maint_wr_addr,
-    output wire                               maint_bank,
-    output wire                               maint_all_banks,
-    output wire                               maint_heavy_rd_en,
-    output wire                               maint_light_rd_en,
-    output wire [      `SRE_MAINT_ADDR_W-1:0] maint_rd_addr,
-    output wire                               maint_heavy_wr_en,
-    output wire                               maint_light_wr_en,
-    output wire [      `SRE_MAINT_ADDR_W-1:0] maint_wr_addr
+
+    input  wire                                         exp_maint_bank,
+    input  wire                                         exp_maint_heavy_rd_en,
+    input  wire                                         exp_maint_light_rd_en,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] exp_maint_rd_addr,
+    input  wire                                         exp_maint_heavy_wr_en,
+    input  wire                                         exp_maint_light_wr_en,
+    input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] exp_maint_wr_addr,
+    output wire                                         maint_bank,
+    output wire                                         maint_all_banks,
+    output wire                                         maint_heavy_rd_en,
+    output wire                                         maint_light_rd_en,
+    output wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_rd_addr,
+    output wire                                         maint_heavy_wr_en,
+    output wire                                         maint_light_wr_en,
+    output wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_wr_addr
 );
 
   // ---------------------------------------------------------------------------
@@ -72,12 +76,15 @@ module sre_epoch (
   // ---------------------------------------------------------------------------
   localparam LENGTH_W = 32;
   localparam DRAIN_COUNT_W = 5;
-  localparam MAINT_ADDR_W = `SRE_MAINT_ADDR_W;
-  localparam INIT_LAST = `SRE_LIGHT_DEPTH - 1;
+  localparam MAINT_ADDR_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
+  localparam INIT_LAST = `SRE_LIGHT_DEPTH(LIGHT_COUNTERS) - 1;
   localparam [MAINT_ADDR_W-1:0] INIT_LAST_ADDR = INIT_LAST[MAINT_ADDR_W-1:0];
-  localparam [MAINT_ADDR_W-1:0] HEAVY_DEPTH = `SRE_HEAVY_DEPTH;
+
+  // one bit wider, since the heavy depth may equal the light word count
+  localparam [MAINT_ADDR_W:0] HEAVY_WORDS = HEAVY_DEPTH[MAINT_ADDR_W:0];
   localparam [DRAIN_COUNT_W-1:0] DRAIN_LAST = `SRE_DRAIN_CYCLES - 1;
   localparam [`SRE_LAMBDA_W-1:0] RESET_LAMBDA_LOG2 = 3'd3;
+  localparam [LENGTH_W-1:0] SWAP_LEAD = 32'd2;
 
   localparam EPOCH_W = `SRE_EPOCH_W;
   localparam GEN_W = `SRE_GEN_W;
@@ -94,6 +101,7 @@ module sre_epoch (
   reg     [         MAINT_ADDR_W-1:0] init_addr_reg;
   reg                                 init_done_next;
   reg     [         MAINT_ADDR_W-1:0] init_addr_next;
+  wire                                init_heavy_wr_en;
 
   // swap sequence
   reg                                 pending_reg;
@@ -114,6 +122,7 @@ module sre_epoch (
   reg                                 timer_run_reg;
   reg     [             LENGTH_W-1:0] timer_next;
   reg                                 timer_run_next;
+  wire    [             LENGTH_W-1:0] timer_load;
   wire                                timer_request;
   wire                                swap_request;
   wire                                can_start;
@@ -187,6 +196,9 @@ module sre_epoch (
     end
   end
 
+  // heavy words end below the light word count
+  assign init_heavy_wr_en = ({1'b0, init_addr_reg} < HEAVY_WORDS);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       init_done_reg <= 1'b0;
@@ -207,14 +219,14 @@ module sre_epoch (
   assign maint_heavy_rd_en = init_done_reg && exp_maint_heavy_rd_en;
   assign maint_light_rd_en = init_done_reg && exp_maint_light_rd_en;
   assign maint_rd_addr     = exp_maint_rd_addr;
-  assign maint_heavy_wr_en = init_done_reg ? exp_maint_heavy_wr_en : (init_addr_reg < HEAVY_DEPTH);
+  assign maint_heavy_wr_en = init_done_reg ? exp_maint_heavy_wr_en : init_heavy_wr_en;
   assign maint_light_wr_en = init_done_reg ? exp_maint_light_wr_en : 1'b1;
   assign maint_wr_addr     = init_done_reg ? exp_maint_wr_addr : init_addr_reg;
 
   // ---------------------------------------------------------------------------
   // Swap requests
   // ---------------------------------------------------------------------------
-  assign timer_request     = timer_run_reg && (timer_reg == active_epoch_length_reg);
+  assign timer_request     = timer_run_reg && (timer_reg == {LENGTH_W{1'b0}});
   assign swap_request      = swap_cmd || timer_request;
   assign can_start         = init_done_reg && !closed_busy_reg && !config_hold_reg;
 
@@ -283,21 +295,27 @@ module sre_epoch (
   // Epoch timer
   // ---------------------------------------------------------------------------
   // Epoch 0 starts in the first cycle with init_done high, and every later
-  // epoch in its commit cycle. The count is zero in that first cycle.
+  // epoch in its commit cycle. The count runs down from there and requests
+  // at zero, SWAP_LEAD cycles before the length has passed, so that the
+  // commit lands exactly one length after the start. Lengths up to SWAP_LEAD
+  // request in the first cycle, when the closed bank is still busy.
+  assign timer_load = (active_epoch_length_next > SWAP_LEAD) ?
+      active_epoch_length_next - SWAP_LEAD : {LENGTH_W{1'b0}};
+
   always @(*) begin
     timer_next     = timer_reg;
     timer_run_next = timer_run_reg;
 
     if (decide_reg) begin
-      timer_next     = {LENGTH_W{1'b0}};
+      timer_next     = timer_load;
       timer_run_next = (active_epoch_length_next != {LENGTH_W{1'b0}});
     end else if (init_done_next && !init_done_reg) begin
-      timer_next     = {LENGTH_W{1'b0}};
+      timer_next     = timer_load;
       timer_run_next = (active_epoch_length_reg != {LENGTH_W{1'b0}});
     end else if (timer_request) begin
       timer_run_next = 1'b0;
     end else if (timer_run_reg) begin
-      timer_next = timer_reg + 1'b1;
+      timer_next = timer_reg - 1'b1;
     end
   end
 
