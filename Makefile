@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration checks and tests
+# Makefile : lint, elaboration, tests, coverage, formal and mutants
 # =============================================================================
 
 SHELL       := bash
@@ -44,14 +44,14 @@ design_tag    = $(subst =,,$(subst :,_,$(1)))
 design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_SOURCES),-f $(RTL_F))
 
 # -----------------------------------------------------------------------------
-# Tests
+# Unit tests
 # -----------------------------------------------------------------------------
 # A test NAME needs NAME_TOP and NAME_SOURCES (Verilog, SystemVerilog and C
 # files for DPI), or NAME_BUILD naming another test whose binary it runs.
 # NAME_DEPS lists included files that only trigger a rebuild, NAME_VFLAGS adds
 # Verilator options and NAME_ARGS adds run-time arguments. The run passes only
 # when the simulation exits with status zero and prints a line that reads PASS.
-TESTS ?= common ingress epoch export heavy heavy_saturate heavy_packet_saturate
+TESTS ?= common ingress epoch epoch_reduced export export_smallest export_reduced heavy heavy_saturate heavy_packet_saturate heavy_small
 
 common_TOP     := tb_sre_common
 common_SOURCES := $(COMMON_SOURCES) \
@@ -77,6 +77,11 @@ epoch_SOURCES := rtl/core/sre_epoch.v \
 # the harness compares every value through one 64-bit check task
 epoch_VFLAGS  := -Wno-WIDTHEXPAND
 
+# the epoch and CSR testbench again at a reduced size
+epoch_reduced_TOP     := $(epoch_TOP)
+epoch_reduced_SOURCES := $(epoch_SOURCES)
+epoch_reduced_VFLAGS  := $(epoch_VFLAGS) -GHEAVY_TABLES=2 -GHEAVY_DEPTH=128 -GLIGHT_COUNTERS=1024
+
 export_TOP     := tb_sre_export
 export_SOURCES := rtl/common/sre_fifo.v \
                   rtl/common/sre_skid_buffer.v \
@@ -87,28 +92,77 @@ export_SOURCES := rtl/common/sre_fifo.v \
                   dv/checkers/sre_export_checker.sv \
                   dv/unit/export/tb_sre_export.sv
 
+# the export testbench again at the smallest size and at a reduced size
+export_smallest_TOP     := $(export_TOP)
+export_smallest_SOURCES := $(export_SOURCES)
+export_smallest_VFLAGS  := -GHEAVY_TABLES=2 -GHEAVY_DEPTH=4 -GLIGHT_COUNTERS=64
+export_reduced_TOP      := $(export_TOP)
+export_reduced_SOURCES  := $(export_SOURCES)
+export_reduced_VFLAGS   := -GHEAVY_TABLES=4 -GHEAVY_DEPTH=128 -GLIGHT_COUNTERS=1024
+
 include dv/unit/heavy/heavy.mk
 
+# wall-clock limit of one simulation run in seconds
 TEST_TIMEOUT ?= 3600
 
 # -----------------------------------------------------------------------------
 # Tool options
 # -----------------------------------------------------------------------------
+# threads of one Verilator build, and of the top-level builds that every
+# top-level test waits for
+SIM_BUILD_JOBS   ?= 2
+TB_BUILD_JOBS    ?= $(SIM_BUILD_JOBS)
+
 VERILATOR_COMMON := -j 2 +1364-2005ext+v +incdir+rtl
 VERILATOR_LINT   := --lint-only -Wall $(VERILATOR_COMMON) $(WAIVERS)
-VERILATOR_SIM    := --binary --timing --assert --build-jobs 2 $(VERILATOR_COMMON) \
+VERILATOR_SIM    := --binary --timing --assert --build-jobs $(SIM_BUILD_JOBS) $(VERILATOR_COMMON) \
                     --x-assign unique --x-initial unique --timescale 1ns/1ps
 SIM_RUN_ARGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 SLANG_LINT       := -q --std 1364-2005 -Wextra -Werror +incdir+rtl
 
 need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is required but was not found" >&2; exit 127; }
 
+# -----------------------------------------------------------------------------
+# Test runs
+# -----------------------------------------------------------------------------
+# Every simulation binary is built once with coverage, and each run leaves its
+# log, its coverage data and its result next to each other, so make coverage
+# merges the data of make test without running a test again.
+#
+# run_test: target, binary, arguments, output prefix, PASS pattern, command
+# that prints the lines of the log shown on a pass
+define run_test
+@mkdir -p $(dir $(4))
+@rm -f $(4).log $(4).dat $(4).status
+@start=$$SECONDS; status=0; \
+  timeout $(TEST_TIMEOUT) $(2) $(3) +verilator+coverage+file+$(4).dat \
+    > $(4).log 2>&1 || status=$$?; \
+  seconds=$$((SECONDS - start)); \
+  if test $$status -eq 124; then result="no result within $(TEST_TIMEOUT) s"; \
+  elif test $$status -ne 0; then result="exit status $$status"; \
+  elif ! grep -q $(5) $(4).log; then result="no PASS line"; \
+  else result=pass; fi; \
+  echo "$$result" > $(4).status; \
+  if test "$$result" = pass; then \
+    { $(6) $(4).log || true; } | sed 's/^/  /'; \
+    echo "$(1): pass in $$seconds s"; \
+  else \
+    tail -n 40 $(4).log >&2; \
+    echo "error: $(1) failed ($$result) after $$seconds s, log in $(4).log" >&2; \
+    exit 1; \
+  fi
+endef
+
+include dv/coverage.mk
 include dv/model/model.mk
 include dv/tb/tb.mk
-include dv/coverage.mk
+include dv/formal/formal.mk
 include syn/synth.mk
+# layout and netlist simulation, release steps outside CI
+-include syn/pnr.mk
+-include dv/gate/gate.mk
 
-.PHONY: all lint elab test mutants-ci clean
+.PHONY: all lint elab test mutants-ci mutants-check clean
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -162,26 +216,42 @@ elab:
 # -----------------------------------------------------------------------------
 # test
 # -----------------------------------------------------------------------------
-test: model-selftest $(addprefix test-,$(TESTS)) test-top-ci
-	@echo "test: passed model-selftest $(TESTS) top ($(TB_CI_TESTS))"
+test_build  = $(or $($(1)_BUILD),$(1))
+unit_binary = $(BUILD)/test/$(call test_build,$(1))/Vtest
 
-test_build = $(or $($(1)_BUILD),$(1))
+# runs as target|binary|output prefix, for make coverage
+UNIT_RUNS = $(foreach test,$(TESTS),test-$(test)|$(call unit_binary,$(test))|$(BUILD)/test/$(test)/run)
 
-.SECONDARY: $(foreach test,$(TESTS),$(BUILD)/test/$(call test_build,$(test))/Vtest)
+# The longest runs come first, because make -j starts prerequisites in the
+# order listed and the suite takes as long as its latest long run.
+TEST_LONGEST ?= test-top-accuracy_s08 test-top-accuracy_s10 test-top-accuracy_s12 \
+                test-top-vplus_saturation_bytes test-heavy_saturate test-heavy_packet_saturate \
+                test-top-cfg_rewrite test-top-cfg_commit_race test-top-swap_in_flight \
+                test-top-random_100k
+TEST_TARGETS := $(addprefix test-,$(TESTS)) $(addprefix test-top-,$(TB_CI_TESTS))
 
-$(BUILD)/test/%/Vtest: $$($$*_SOURCES) $$($$*_DEPS) $(HEADERS) Makefile
+test: $(filter $(TEST_TARGETS),$(TEST_LONGEST)) $(filter-out $(TEST_LONGEST),$(TEST_TARGETS)) \
+      model-selftest
+	@echo "test: passed model-selftest, $(words $(TESTS)) unit tests ($(TESTS)) and" \
+	  "$(words $(TB_CI_TESTS)) top-level tests ($(TB_CI_TESTS))"
+
+.SECONDARY: $(foreach test,$(TESTS),$(call unit_binary,$(test)))
+
+$(BUILD)/test/%/Vtest: $$($$*_SOURCES) $$($$*_DEPS) $(HEADERS) $(COV_CONFIG) Makefile
 	@$(call need,$(VERILATOR))
 	@test -n "$($*_TOP)" || { echo "error: test $* has no $*_TOP" >&2; exit 1; }
 	@rm -rf $(BUILD)/test/$*/obj
 	@mkdir -p $(BUILD)/test/$*
-	$(VERILATOR) $(VERILATOR_SIM) $($*_VFLAGS) --top-module $($*_TOP) \
+	$(VERILATOR) $(VERILATOR_SIM) $(COV_FLAGS) $(COV_CONFIG) $($*_VFLAGS) --top-module $($*_TOP) \
 	  -Mdir $(BUILD)/test/$*/obj -o ../Vtest $($*_SOURCES) > $(BUILD)/test/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/test/$*/build.log >&2; exit 1; }
 
-test-%: $(BUILD)/test/$$(call test_build,$$*)/Vtest
-	@mkdir -p $(BUILD)/test/$*
-	timeout $(TEST_TIMEOUT) $< $(SIM_RUN_ARGS) $($*_ARGS) 2>&1 | tee $(BUILD)/test/$*/run.log
-	@grep -qx 'PASS' $(BUILD)/test/$*/run.log || { echo "error: test $* did not pass" >&2; exit 1; }
+test-%: $$(call unit_binary,$$*)
+	$(call run_test,test-$*,$<,$(SIM_RUN_ARGS) $($*_ARGS),$(BUILD)/test/$*/run,-x 'PASS',tail -n 3)
+
+# build-<target> builds the binary that <target> runs, for the mutant runs
+build-test-%: $$(call unit_binary,$$*)
+	@echo "$<"
 
 # -----------------------------------------------------------------------------
 # mutants
@@ -190,10 +260,16 @@ test-%: $(BUILD)/test/$$(call test_build,$$*)/Vtest
 # run. MUTANT_UNITS lists the units whose mutants run in CI.
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS ?= ingress hash heavy light query epoch export csr
+MUTANT_WORK  ?= $(BUILD)/mutants
 
 mutants-ci:
 	@test -f $(MUTANT_TABLE) || { echo "error: $(MUTANT_TABLE) is missing" >&2; exit 1; }
-	bash scripts/run_mutants.sh $(MUTANT_TABLE) $(MUTANT_UNITS)
+	MUTANT_WORK=$(MUTANT_WORK) MUTANT_BUILD=$(BUILD) bash scripts/run_mutants.sh $(MUTANT_TABLE) $(MUTANT_UNITS)
+
+# finds the line of every mutant in the tree without building anything
+mutants-check:
+	@test -f $(MUTANT_TABLE) || { echo "error: $(MUTANT_TABLE) is missing" >&2; exit 1; }
+	bash scripts/run_mutants.sh --check $(MUTANT_TABLE)
 
 clean:
 	rm -rf $(BUILD)

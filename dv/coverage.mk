@@ -1,135 +1,81 @@
 # =============================================================================
-# coverage.mk : line and branch coverage of the RTL
+# coverage.mk : line, branch and cover point coverage
 # =============================================================================
-# Included from the top Makefile. Every unit test of TESTS and every top-level
-# test of TB_TESTS, less TB_KNOWN_FAIL, is built with coverage and run on its
-# own seed and arguments. Figures count the files under rtl/ only.
-
-.SECONDEXPANSION:
+# Included from the top Makefile ahead of the test rules. Every simulation
+# binary of make test carries coverage, and make coverage merges the data that
+# its runs left. Figures count the files under rtl/ only.
 
 COV_DIR       := $(BUILD)/coverage
 COV_WAIVERS   := dv/coverage_waivers.txt
+COV_POINTS    := dv/tb/cover_points.txt
 COV_THRESHOLD := 90
 COV_FLAGS     := --coverage-line --coverage-user
+COV_CONFIG    := $(COV_DIR)/coverage.vlt
 COV_MERGED    := $(COV_DIR)/merged.dat
 COV_SUMMARY   := $(COV_DIR)/summary.txt
 COV_UNCOVERED := $(COV_DIR)/uncovered.txt
-COV_CONFIG    := $(COV_DIR)/coverage.vlt
 VERILATOR_COV ?= verilator_coverage
 
-COV_TB_OBJ    := $(COV_DIR)/top/obj
-COV_TB_BINARY := $(COV_TB_OBJ)/Vtb_top
-
-# test lists are read when the recipes run, so the include order is free
-COV_UNIT_TESTS = $(TESTS)
-COV_TB_TESTS   = $(filter-out $(TB_KNOWN_FAIL),$(TB_TESTS))
-COV_TB_FLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(COV_TB_OBJ),$(TB_FLAGS)) $(COV_FLAGS) $(COV_CONFIG)
-
-# A unit test runs the binary named by the Makefile's test_build, its own
-# unless NAME_BUILD names another (heavy for heavy_saturate).
-cov_build = $(call test_build,$(1))
-
-cov_need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is required but was not found" >&2; exit 127; }
+# runs as target|binary|output prefix, from the Makefile and tb.mk
+COV_RUNS      = $(UNIT_RUNS) $(TB_RUNS)
+COV_BINARIES  = $(sort $(foreach run,$(COV_RUNS),$(word 2,$(subst |, ,$(run)))))
 
 # A data file without a single point from rtl/ means the run recorded nothing.
-cov_check_data = test -s $(1) && grep -q $$'\x01f\x02rtl/' $(1) \
-  || { echo "error: $(1) holds no coverage of the RTL" >&2; exit 1; }
+cov_has_rtl = { test -s $(1) && grep -q $$'\x01f\x02rtl/' $(1); }
 
-.PHONY: coverage
-.PRECIOUS: $(COV_DIR)/%/Vtest
+.PHONY: coverage cov-config-force
 
 # -----------------------------------------------------------------------------
-# Builds
+# Build options
 # -----------------------------------------------------------------------------
 # Files under dv/ get no line points, because a point inside a checker
 # function called under $past is a side effect that Verilator refuses. Cover
-# properties stay.
-$(COV_CONFIG): dv/coverage.mk
+# properties stay. The file is rewritten only when its text changes, so the
+# binaries are not rebuilt for nothing.
+$(COV_CONFIG): cov-config-force
 	@mkdir -p $(COV_DIR)
-	printf '`verilator_config\ncoverage_off -file "dv/*"\n' > $@
-
-$(COV_DIR)/%/Vtest: $$($$*_SOURCES) $$($$*_DEPS) $$(HEADERS) $(COV_CONFIG) Makefile
-	@$(call cov_need,$(VERILATOR))
-	@test -n "$($*_TOP)" || { echo "error: test $* has no $*_TOP" >&2; exit 1; }
-	@rm -rf $(COV_DIR)/$*/obj
-	@mkdir -p $(COV_DIR)/$*
-	$(VERILATOR) $(VERILATOR_SIM) $(COV_FLAGS) $(COV_CONFIG) $($*_VFLAGS) --top-module $($*_TOP) \
-	  -Mdir $(COV_DIR)/$*/obj -o ../Vtest $($*_SOURCES) > $(COV_DIR)/$*/build.log 2>&1 \
-	  || { tail -40 $(COV_DIR)/$*/build.log >&2; exit 1; }
-
-# The top-level build takes the options of the normal one with its own folder.
-$(COV_TB_BINARY): $$(TB_DEPS) $(COV_CONFIG) Makefile
-	@$(call cov_need,$(VERILATOR))
-	@case ' $(COV_TB_FLAGS) ' in *' --Mdir $(COV_TB_OBJ) '*) ;; \
-	  *) echo "error: cannot move the top-level build to $(COV_TB_OBJ)" >&2; exit 1 ;; esac
-	@mkdir -p $(COV_TB_OBJ)
-	$(VERILATOR) $(COV_TB_FLAGS) $(TB_WAIVERS) $(TB_DUT_SOURCES) $(TB_SV) $(TB_C) -o Vtb_top \
-	  > $(COV_DIR)/top/build.log 2>&1 || { tail -40 $(COV_DIR)/top/build.log >&2; exit 1; }
-
-# -----------------------------------------------------------------------------
-# Runs
-# -----------------------------------------------------------------------------
-# A run records its result in a status file and lets the other tests go on.
-# The merge step fails on any result other than pass.
-define cov_result
-if test $$status -ne 0; then result="exit $$status"; \
-elif ! grep -q $(2) $(1); then result="no PASS line"; \
-elif ! grep -q $$'\x01f\x02rtl/' $(3) 2>/dev/null; then result="no coverage data"; \
-else result=pass; fi; \
-echo "$$result" > $(4); \
-test "$$result" = pass || echo "error: test $(5) under coverage: $$result" >&2
-endef
-
-coverage-unit-%: $(COV_DIR)/$$(call cov_build,$$*)/Vtest
-	@mkdir -p $(COV_DIR)/$*
-	@rm -f $(COV_DIR)/$*/coverage.dat $(COV_DIR)/$*/status
-	status=0; \
-	  timeout $(TEST_TIMEOUT) $< $(SIM_RUN_ARGS) $($*_ARGS) \
-	    +verilator+coverage+file+$(COV_DIR)/$*/coverage.dat \
-	    > $(COV_DIR)/$*/run.log 2>&1 || status=$$?; \
-	  tail -n 3 $(COV_DIR)/$*/run.log; \
-	  $(call cov_result,$(COV_DIR)/$*/run.log,-x 'PASS',$(COV_DIR)/$*/coverage.dat,$(COV_DIR)/$*/status,$*)
-
-coverage-top-%: $(COV_TB_BINARY)
-	@test -n "$(TB_SEED_$*)" || { echo "error: no seed for test $*" >&2; exit 1; }
-	@rm -f $(COV_DIR)/top/$*.dat $(COV_DIR)/top/$*.status
-	status=0; \
-	  timeout $(TEST_TIMEOUT) $(COV_TB_BINARY) +TEST=$* +SEED=$(TB_SEED_$*) \
-	    +MAX_CYCLES=$(TB_CYCLES_$*) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED_$*) \
-	    +verilator+coverage+file+$(COV_DIR)/top/$*.dat \
-	    > $(COV_DIR)/top/$*.log 2>&1 || status=$$?; \
-	  grep -E "^(PASS|ERROR)|Fatal|records," $(COV_DIR)/top/$*.log | tail -n 5; \
-	  $(call cov_result,$(COV_DIR)/top/$*.log,"^PASS $*$$",$(COV_DIR)/top/$*.dat,$(COV_DIR)/top/$*.status,top-level $*)
+	@printf '`verilator_config\ncoverage_off -file "dv/*"\n' > $@.new
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
 # -----------------------------------------------------------------------------
 # Merge and summary
 # -----------------------------------------------------------------------------
-# cov_collect adds a test's data when it passed, and its name to the failures
-# otherwise
-cov_collect = result=$$(cat $(2) 2>/dev/null || echo "not run"); \
-  if test "$$result" = pass; then data="$$data $(3)"; \
-  else failed="$$failed$${failed:+, }$(1) ($$result)"; fi
-
-coverage: $$(addprefix coverage-unit-,$$(COV_UNIT_TESTS)) $$(addprefix coverage-top-,$$(COV_TB_TESTS))
-	@$(call cov_need,$(VERILATOR_COV))
-	@data=""; failed=""; \
-	  for test in $(COV_UNIT_TESTS); do \
-	    $(call cov_collect,$$test,$(COV_DIR)/$$test/status,$(COV_DIR)/$$test/coverage.dat); \
+# Binaries out of date are rebuilt first. A run whose result is missing or
+# older than its binary is run again, and a run that did not pass leaves its
+# data out and fails the check. The order-only prerequisite keeps make test
+# coverage from starting the merge before the tests.
+coverage: | $(filter test test-%,$(MAKECMDGOALS))
+	@$(call need,$(VERILATOR_COV))
+	@$(MAKE) --no-print-directory $(COV_BINARIES) > /dev/null \
+	  || { echo "error: a test binary does not build" >&2; exit 1; }
+	@missing=""; \
+	  for run in $(foreach run,$(COV_RUNS),'$(run)'); do \
+	    IFS='|' read -r target binary prefix <<< "$$run"; \
+	    [[ -f $$prefix.status && $$prefix.status -nt $$binary ]] || missing="$$missing $$target"; \
 	  done; \
-	  for test in $(COV_TB_TESTS); do \
-	    $(call cov_collect,top-level $$test,$(COV_DIR)/top/$$test.status,$(COV_DIR)/top/$$test.dat); \
+	  if test -n "$$missing"; then \
+	    echo "coverage: no current result of$$missing, running them"; \
+	    $(MAKE) --no-print-directory -k $$missing || true; \
+	  fi
+	@mkdir -p $(COV_DIR)
+	@data=""; failed=""; \
+	  for run in $(foreach run,$(COV_RUNS),'$(run)'); do \
+	    IFS='|' read -r target binary prefix <<< "$$run"; \
+	    result=$$(cat $$prefix.status 2>/dev/null || echo "not run"); \
+	    if [[ "$$result" == pass ]] && ! $(call cov_has_rtl,$$prefix.dat); then result="no coverage data"; fi; \
+	    if [[ "$$result" == pass ]]; then data="$$data $$prefix.dat"; \
+	    else failed="$$failed$${failed:+, }$$target ($$result)"; fi; \
 	  done; \
 	  test -n "$$data" || { echo "error: no test left coverage data" >&2; exit 1; }; \
-	  echo "$(VERILATOR_COV) --write $(COV_MERGED) $$data"; \
 	  $(VERILATOR_COV) --write $(COV_MERGED) $$data; \
-	  $(call cov_check_data,$(COV_MERGED)); \
+	  $(call cov_has_rtl,$(COV_MERGED)) || { echo "error: $(COV_MERGED) holds no coverage of the RTL" >&2; exit 1; }; \
 	  rm -rf $(COV_DIR)/annotated; \
 	  $(VERILATOR_COV) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null; \
 	  status=0; \
-	  awk -v waivers="$(wildcard $(COV_WAIVERS))" -v summary=$(COV_SUMMARY) \
+	  awk -v waivers="$(COV_WAIVERS)" -v points="$(COV_POINTS)" -v summary=$(COV_SUMMARY) \
 	    -v uncovered=$(COV_UNCOVERED) -v threshold=$(COV_THRESHOLD) \
-	    -v units="$(strip $(COV_UNIT_TESTS))" -v tops="$(strip $(COV_TB_TESTS))" \
-	    -v skipped="$(strip $(filter $(TB_KNOWN_FAIL),$(TB_TESTS)))" -v failures="$$failed" \
+	    -v units="$(strip $(TESTS))" -v tops="$(strip $(TB_CI_TESTS))" \
+	    -v skipped="$(strip $(filter $(TB_KNOWN_FAIL),$(TB_TESTS) $(TB_SMALL_TESTS)))" -v failures="$$failed" \
 	    "$$COV_SUMMARY_AWK" $(COV_MERGED) || status=$$?; \
 	  cat $(COV_SUMMARY); \
 	  exit $$status
@@ -139,47 +85,117 @@ coverage: $$(addprefix coverage-unit-,$$(COV_UNIT_TESTS)) $$(addprefix coverage-
 # -----------------------------------------------------------------------------
 # Points of type line (blocks and case items) and branch (if and ?: arms) are
 # keyed by file, line, column and kind without the instance, so a point is
-# covered when any instance of its module hit it. Cover properties of the
-# checkers are keyed by label and file and summed over instances. A waiver is a line of the waiver file
-# that reads "rtl/<file>:<line> <reason>" and removes every point of that line.
+# covered when any instance hit it in any test. Cover properties of the
+# checkers and the testbench are keyed by label and file and summed over
+# instances.
+#
+# A waiver reads rtl/<file>:<line> "<text of the line>" <reason>. It is placed
+# on the recorded line when that line still reads as quoted, and otherwise on
+# the one line of the file that does. A waiver whose text is gone or found
+# twice, or whose line has no point left unhit, fails the check. Only the
+# unhit points of a waived line are left out.
 define COV_SUMMARY_AWK
 function pct(hit, total) {
   return total ? 100.0 * hit / total : 100.0
 }
 
-function source_line(file, line,    text, n) {
-  if (!(file in loaded)) {
-    loaded[file] = 1
-    n = 0
-    while ((getline text < file) > 0) source[file, ++n] = text
-    close(file)
+function trim(text) {
+  gsub(/^[ \t]+|[ \t\r]+$$/, "", text)
+  return text
+}
+
+function load(file,    text, n) {
+  if (file in lines) return
+  n = 0
+  while ((getline text < file) > 0) source[file, ++n] = trim(text)
+  close(file)
+  lines[file] = n
+}
+
+function complain(message) {
+  printf "error: %s\n", message > "/dev/stderr"
+  failed = 1
+}
+
+function read_waivers(    entry, number, place, rest, text, why, file, line, found, n, where) {
+  while ((getline entry < waivers) > 0) {
+    number++
+    entry = trim(entry)
+    if (entry == "" || substr(entry, 1, 1) == "#") continue
+    place = entry
+    sub(/[ \t].*$$/, "", place)
+    rest = trim(substr(entry, length(place) + 1))
+    text = ""
+    if (substr(rest, 1, 1) == "\"" && match(substr(rest, 2), /"[ \t]/)) {
+      text = substr(rest, 2, RSTART - 1)
+      why = trim(substr(rest, RSTART + 2))
+    }
+    if (place !~ /^rtl\/.+:[0-9]+$$/ || text == "" || why == "") {
+      complain(sprintf("%s line %d needs rtl/<file>:<line> \"<text>\" <reason>", waivers, number))
+      continue
+    }
+    file = place
+    sub(/:[0-9]+$$/, "", file)
+    line = substr(place, length(file) + 2) + 0
+    load(file)
+    if (lines[file] == 0) {
+      complain(sprintf("waiver %s names a file that cannot be read", place))
+      continue
+    }
+    if (source[file, line] != text) {
+      found = 0
+      for (n = 1; n <= lines[file]; n++) {
+        if (source[file, n] == text) {
+          found++
+          where = n
+        }
+      }
+      if (found != 1) {
+        complain(sprintf("waiver %s: \"%s\" is found %d times in %s", place, text, found, file))
+        continue
+      }
+      moved[file ":" where] = line
+      line = where
+    }
+    reason[file ":" line] = why
+    quoted[file ":" line] = text
   }
-  text = source[file, line]
-  gsub(/^[ \t]+/, "", text)
-  return substr(text, 1, 72)
+  close(waivers)
+}
+
+function read_points(    entry, label) {
+  while ((getline entry < points) > 0) {
+    entry = trim(entry)
+    if (entry == "" || substr(entry, 1, 1) == "#") continue
+    label = entry
+    sub(/[ \t].*$$/, "", label)
+    if (!(label in listed)) plan[++plan_count] = label
+    listed[label] = 1
+  }
+  close(points)
+}
+
+function sort_list(list, count,    i, j, name) {
+  for (i = 2; i <= count; i++) {
+    name = list[i]
+    for (j = i - 1; j >= 1 && list[j] > name; j--) list[j + 1] = list[j]
+    list[j + 1] = name
+  }
 }
 
 BEGIN {
   soh = sprintf("%c", 1)
   stx = sprintf("%c", 2)
   failed = 0
-  if (waivers != "") {
-    while ((getline entry < waivers) > 0) {
-      entry_number++
-      sub(/^[ \t]+/, "", entry)
-      if (entry == "" || substr(entry, 1, 1) == "#") continue
-      place = entry
-      sub(/[ \t].*$$/, "", place)
-      why = entry
-      sub(/^[^ \t]+[ \t]*/, "", why)
-      if (place !~ /^rtl\/.+:[0-9]+$$/ || why == "") {
-        printf "error: %s line %d needs rtl/<file>:<line> and a reason\n", waivers, entry_number > "/dev/stderr"
-        failed = 1
-        continue
-      }
-      reason[place] = why
-    }
+  if ((getline entry < waivers) >= 0) {
     close(waivers)
+    read_waivers()
+  }
+  if ((getline entry < points) < 0) complain("the cover point list " points " cannot be read")
+  else {
+    close(points)
+    read_points()
+    if (plan_count == 0) complain("the cover point list " points " holds no label")
   }
 }
 
@@ -200,10 +216,12 @@ substr($$0, 1, 3) == "C '" {
   }
   if (file ~ /^rtl\// && (kind == "line" || kind == "branch")) {
     point = file SUBSEP line SUBSEP column SUBSEP kind SUBSEP label
-    points[point] += count
-  } else if (kind == "user" && file ~ /^dv\/checkers\//) {
+    points_hit[point] += count
+  } else if (kind == "user" && file ~ /^dv\/(checkers|tb)\//) {
     cover = label SUBSEP file
     cover_hits[cover] += count
+    label_hits[label] += count
+    label_found[label] = 1
     if (!((cover, instance) in cover_instance)) {
       cover_instance[cover, instance] = 0
       instances[cover]++
@@ -215,13 +233,18 @@ substr($$0, 1, 3) == "C '" {
 
 END {
   sorter = "sort -t: -k1,1 -k2,2n > " uncovered
+  printf "" > uncovered
+  close(uncovered)
   file_count = 0
-  for (point in points) {
+  for (point in points_hit) {
     split(point, key, SUBSEP)
     place = key[1] ":" key[2]
     if (place in reason) {
-      waived[place]++
-      continue
+      located[place]++
+      if (points_hit[point] == 0) {
+        waived[place]++
+        continue
+      }
     }
     if (!(key[1] in seen)) {
       seen[key[1]] = 1
@@ -229,30 +252,26 @@ END {
     }
     total[key[1], key[4]]++
     all_total[key[4]]++
-    if (points[point] > 0) {
+    if (points_hit[point] > 0) {
       hit[key[1], key[4]]++
       all_hit[key[4]]++
     } else {
-      printf "%s  %-6s %-10s %s\n", place, key[4], key[5], source_line(key[1], key[2]) | sorter
+      load(key[1])
+      printf "%s  %-6s %-10s %s\n", place, key[4], key[5], substr(source[key[1], key[2]], 1, 72) | sorter
     }
   }
   close(sorter)
+  waiver_count = 0
   for (place in reason) {
-    if (!(place in waived)) {
-      printf "error: waiver %s matches no coverage point\n", place > "/dev/stderr"
-      failed = 1
-    }
+    waiver_count++
+    if (!(place in located)) complain("waiver " place " matches no coverage point")
+    else if (!(place in waived)) complain("waiver " place " is on a line whose points are all hit")
   }
-
-  for (i = 2; i <= file_count; i++) {
-    name = files[i]
-    for (j = i - 1; j >= 1 && files[j] > name; j--) files[j + 1] = files[j]
-    files[j + 1] = name
-  }
+  sort_list(files, file_count)
 
   rule = "================================================================================"
   print rule > summary
-  print "RTL coverage summary" > summary
+  print "Coverage summary" > summary
   print rule > summary
   print "Unit tests:        " units > summary
   print "Top-level tests:   " tops > summary
@@ -263,9 +282,9 @@ END {
   print "point is one block of procedural statements or one case item, and continuous" > summary
   print "assignments carry none. Branch points are the two arms of every if and of" > summary
   print "every ?: operator. A point is counted once per source location and is covered" > summary
-  print "when any instance hit it in any test. Toggle and expression coverage were not" > summary
-  print "collected. The testbench, checkers and macro model are left out of the" > summary
-  print "figures." > summary
+  print "when any instance hit it in any test, at any size. Toggle and expression" > summary
+  print "coverage were not collected. The testbench, checkers and macro model are left" > summary
+  print "out of the figures." > summary
   print "" > summary
   printf "%-34s %15s %8s %15s %8s\n", "File", "Line hit/total", "Line", "Branch hit/total", "Branch" > summary
   for (i = 1; i <= file_count; i++) {
@@ -282,52 +301,70 @@ END {
     pct(all_hit["line"] + all_hit["branch"], all_total["line"] + all_total["branch"]) > summary
   print "" > summary
 
-  waiver_count = 0
-  for (place in waived) waiver_count++
   if (waiver_count == 0) {
     print "Waivers: none" > summary
   } else {
-    print "Waivers:" > summary
-    for (place in waived) printf "  %-34s %s\n", place, reason[place] > summary
+    print "Waivers (unhit points left out of the totals):" > summary
+    waiver_count = 0
+    for (place in reason) {
+      line = place
+      sub(/^.*:/, "", line)
+      order[++waiver_count] = substr(place, 1, length(place) - length(line)) sprintf("%08d", line) SUBSEP place
+    }
+    sort_list(order, waiver_count)
+    for (i = 1; i <= waiver_count; i++) {
+      split(order[i], pieces, SUBSEP)
+      place = pieces[2]
+      printf "  %-34s %3d points  %s\n", place, waived[place], \
+        (place in moved ? "(recorded at line " moved[place] ")" : "") > summary
+      printf "    %s\n    %s\n", quoted[place], reason[place] > summary
+    }
   }
   print "Uncovered points are listed in " uncovered "." > summary
   print "" > summary
 
+  # cover points of the test plan
+  print "Cover points of the test plan (hits summed over instances and tests):" > summary
+  printf "  %-32s %12s  %s\n", "Cover point", "Hits", "Result" > summary
+  plan_missed = 0
+  for (i = 1; i <= plan_count; i++) {
+    label = plan[i]
+    if (!(label in label_found)) result = "MISSING from the coverage data"
+    else if (label_hits[label] == 0) result = "NEVER HIT"
+    else result = "hit"
+    if (result != "hit") plan_missed++
+    printf "  %-32s %12d  %s\n", label, label_hits[label], result > summary
+  }
+  print "" > summary
+
+  # other cover properties
   cover_count = 0
   for (cover in cover_hits) covers[++cover_count] = cover
-  for (i = 2; i <= cover_count; i++) {
-    name = covers[i]
-    for (j = i - 1; j >= 1 && covers[j] > name; j--) covers[j + 1] = covers[j]
-    covers[j + 1] = name
-  }
-  print "Cover properties of the checkers (hits summed over instances and tests):" > summary
-  printf "  %-24s %-40s %9s %10s\n", "Cover", "Checker", "Instances", "Hits" > summary
+  sort_list(covers, cover_count)
+  print "Other cover properties, for information:" > summary
+  printf "  %-28s %-40s %9s %10s\n", "Cover", "File", "Instances", "Hits" > summary
   never = 0
   for (i = 1; i <= cover_count; i++) {
     split(covers[i], key, SUBSEP)
-    printf "  %-24s %-40s %4d / %-3d %10d\n", key[1], key[2], instances_hit[covers[i]], \
+    if (key[1] in listed) continue
+    printf "  %-28s %-40s %4d / %-3d %10d\n", key[1], key[2], instances_hit[covers[i]], \
       instances[covers[i]], cover_hits[covers[i]] > summary
     if (cover_hits[covers[i]] == 0) missed[++never] = key[1] " in " key[2]
   }
-  print "" > summary
-  if (never == 0) {
-    print "Cover properties never hit: none" > summary
-  } else {
-    print "Cover properties never hit (" never " of " cover_count "):" > summary
-    for (i = 1; i <= never; i++) print "  " missed[i] > summary
+  if (never > 0) {
+    print "  Never hit:" > summary
+    for (i = 1; i <= never; i++) print "    " missed[i] > summary
   }
   print "" > summary
 
   line_ok = all_total["line"] > 0 && 100 * all_hit["line"] >= threshold * all_total["line"]
   branch_ok = all_total["branch"] > 0 && 100 * all_hit["branch"] >= threshold * all_total["branch"]
-  if (cover_count == 0) {
-    print "error: the coverage data holds no cover property of the checkers" > "/dev/stderr"
-    failed = 1
-  }
+  if (cover_count == 0) complain("the coverage data holds no cover property")
+  if (plan_missed > 0) complain("cover points of the test plan not hit: " plan_missed)
   if (!line_ok || !branch_ok || failures != "") failed = 1
-  printf "Result: %s (line %.1f%%, branch %.1f%%, threshold %d%% each)\n", \
+  printf "Result: %s (line %.1f%%, branch %.1f%%, threshold %d%% each, %d of %d cover points hit)\n", \
     failed ? "FAIL" : "PASS", pct(all_hit["line"], all_total["line"]), \
-    pct(all_hit["branch"], all_total["branch"]), threshold > summary
+    pct(all_hit["branch"], all_total["branch"]), threshold, plan_count - plan_missed, plan_count > summary
   close(summary)
   exit failed
 }

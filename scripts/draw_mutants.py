@@ -8,6 +8,10 @@ Lines are drawn once with shuf from a fixed random source, half from control
 logic and half from datapath logic of each unit, and each line gets the first
 operator of the fixed list that applies to it. Rows already in the table are
 kept as they are, so a later draw only adds rows.
+
+With --refill, a row whose line is gone from its file, or which is named with
+--drop because it does not build, leaves the table, and one line of the same
+unit and kind is drawn in its place under the next free number.
 """
 
 import argparse
@@ -15,6 +19,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import tempfile
 
 # unit, control and datapath lines drawn, make target run against each
 # mutant; a unit's lines come from rtl/core/sre_<unit>.v and its sub-module files
@@ -107,14 +112,100 @@ def shuffled(lines, seed):
     source = subprocess.run(
         ["bash", "-c", f"yes {seed} | head -c 65536"],
         check=True, capture_output=True).stdout
-    seed_file = pathlib.Path("build/mutants/random_source")
-    seed_file.parent.mkdir(parents=True, exist_ok=True)
-    seed_file.write_bytes(source)
-    result = subprocess.run(
-        ["shuf", f"--random-source={seed_file}"],
-        input="\n".join(lines) + "\n", check=True, capture_output=True,
-        text=True)
+    with tempfile.NamedTemporaryFile(prefix="mutant_draw_") as seed_file:
+        seed_file.write(source)
+        seed_file.flush()
+        result = subprocess.run(
+            ["shuf", f"--random-source={seed_file.name}"],
+            input="\n".join(lines) + "\n", check=True, capture_output=True,
+            text=True)
     return result.stdout.splitlines()
+
+
+def code_of(text):
+    """Line text as the table keeps it, without comment and blanks."""
+    return text.split("//")[0].strip()
+
+
+def locate(path, line, old):
+    """Line now holding old text: the recorded one, or the only other one."""
+    if not path.exists():
+        return "gone", None
+    codes = [code_of(text) for text in path.read_text().splitlines()]
+    if 0 < line <= len(codes) and codes[line - 1] == old:
+        return "same", line
+    found = [number for number, code in enumerate(codes, start=1) if code == old]
+    if len(found) == 1:
+        return "moved", found[0]
+    return ("gone", None) if not found else ("ambiguous", None)
+
+
+def unit_rows(unit):
+    """Candidate lines of a unit keyed by file:line."""
+    paths = sorted(pathlib.Path("rtl/core").glob(f"sre_{unit}*.v"))
+    if not paths:
+        sys.exit(f"missing unit files of {unit}")
+    rows = {}
+    for path in paths:
+        for number, code, mutated, kind in candidates(path):
+            rows[f"{path}:{number}"] = (code, mutated, kind)
+    return rows
+
+
+def row_text(number, unit, place, row, test):
+    code, mutated, kind = row
+    name, line = place.split(":")
+    return "\t".join([f"M{number:02d}", unit, name, line, kind,
+                      code.strip(), mutated.strip(), test])
+
+
+def refill(existing, drop, seed):
+    """Rows kept, rows removed and their replacements."""
+    tests = {unit: test for unit, _, _, test in UNITS}
+    kept, removed = [], []
+    for row in existing:
+        field = row.split("\t")
+        status, where = locate(pathlib.Path(field[2]), int(field[3]), field[5])
+        if field[0] in drop:
+            removed.append((field, "does not build"))
+        elif status == "gone":
+            removed.append((field, "line gone"))
+        else:
+            if status == "ambiguous":
+                print(f"{field[0]}: old text found on several lines, row kept")
+            kept.append(row)
+    missing = drop - {row.split("\t")[0] for row in existing}
+    if missing:
+        sys.exit(f"no rows {' '.join(sorted(missing))} in the table")
+
+    # lines in use, followed to where they are now
+    taken = set()
+    for row in kept:
+        field = row.split("\t")
+        status, where = locate(pathlib.Path(field[2]), int(field[3]), field[5])
+        taken.add(f"{field[2]}:{where if where else field[3]}")
+
+    next_id = 1 + max(int(row.split("\t")[0][1:]) for row in existing)
+    added = []
+    for field, why in removed:
+        unit, kind = field[1], field[4]
+        rows = unit_rows(unit)
+        # a replacement line must be unique in its file, so it can be followed
+        pool = []
+        for place, row in rows.items():
+            name = place.split(":")[0]
+            same = sum(1 for text in pathlib.Path(name).read_text().splitlines()
+                       if code_of(text) == row[0].strip())
+            if row[2] == kind and place not in taken and same == 1:
+                pool.append(place)
+        picked = shuffled(pool, f"{seed}-{unit}-{kind}-{field[0]}")[:1]
+        if not picked:
+            sys.exit(f"{unit}: no {kind} line left to replace {field[0]}")
+        taken.add(picked[0])
+        added.append(row_text(next_id, unit, picked[0], rows[picked[0]], tests[unit]))
+        print(f"{field[0]} leaves the table ({why}), M{next_id:02d} replaces it")
+        next_id += 1
+    return kept, added
 
 
 def main():
@@ -122,13 +213,28 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="sunrise-mutant-draw")
     parser.add_argument("--units", nargs="*", default=None)
+    parser.add_argument("--refill", action="store_true",
+                        help="replace rows whose line is gone or that are dropped")
+    parser.add_argument("--drop", nargs="*", default=[],
+                        help="rows that do not build, with --refill")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
     existing = []
     if table.exists():
         existing = [r for r in table.read_text().splitlines()[1:] if r]
-    next_id = len(existing) + 1
+    if args.drop and not args.refill:
+        sys.exit("--drop needs --refill")
+
+    if args.refill:
+        if not existing:
+            sys.exit(f"{table} holds no rows")
+        kept, added = refill(existing, set(args.drop), args.seed)
+        write_table(table, kept + added)
+        print(f"{len(existing) - len(kept)} rows removed, {len(added)} rows added to {table}")
+        return
+
+    next_id = 1 + max([int(r.split("\t")[0][1:]) for r in existing] + [0])
     added = []
 
     for unit, controls, datas, test in UNITS:
@@ -136,32 +242,26 @@ def main():
             continue
         if any(r.split("\t")[1] == unit for r in existing):
             continue
-        paths = sorted(pathlib.Path("rtl/core").glob(f"sre_{unit}*.v"))
-        if not paths:
-            sys.exit(f"missing unit files of {unit}")
-        rows = {}
-        for path in paths:
-            for number, code, mutated, kind in candidates(path):
-                rows[f"{path}:{number}"] = (code, mutated, kind)
+        rows = unit_rows(unit)
         for kind, want in (("control", controls), ("data", datas)):
             pool = [place for place, row in rows.items() if row[2] == kind]
             picked = shuffled(pool, f"{args.seed}-{unit}-{kind}")[:want]
             if len(picked) < want:
                 sys.exit(f"{unit}: only {len(picked)} {kind} lines")
             for place in picked:
-                code, mutated, _ = rows[place]
-                name, number = place.split(":")
-                added.append("\t".join([
-                    f"M{next_id:02d}", unit, name, number, kind,
-                    code.strip(), mutated.strip(), test]))
+                added.append(row_text(next_id, unit, place, rows[place], test))
                 next_id += 1
 
+    write_table(table, existing + added)
+    print(f"{len(added)} rows added to {table}")
+
+
+def write_table(table, rows):
     header = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
     with table.open("w") as out:
         out.write(header + "\n")
-        for row in existing + added:
+        for row in rows:
             out.write(row + "\n")
-    print(f"{len(added)} rows added to {table}")
 
 
 if __name__ == "__main__":

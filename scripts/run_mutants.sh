@@ -3,36 +3,121 @@
 # run_mutants.sh : apply each mutant to a copy and run its test
 # =============================================================================
 # Usage: run_mutants.sh TABLE UNIT...
+#        run_mutants.sh --check TABLE
+#
 # Each mutant of the named units is applied to its own copy of the tree and
 # its make target is run there, several at once. A failing test kills the
-# mutant. A copy that does not build, a line that no longer holds the old text
-# and a wall-clock time-out are reported and fail the run, because none of
-# them is a kill.
+# mutant. A copy that does not build, a line that is gone or found more than
+# once, and a wall-clock time-out are reported and fail the run, because none
+# of them is a kill. --check only finds the line of every mutant.
 set -euo pipefail
 
 root="$(pwd)"
-work="${root}/build/mutants"
-jobs="${MUTANT_JOBS:-4}"
+work="$(realpath -m "${MUTANT_WORK:-build/mutants}")"
+cores="$(nproc 2>/dev/null || echo 2)"
+jobs="${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}"
 
+# Build folders and the work folder stay out of the copies
+excludes=(--exclude=./.git --exclude=./build)
+for folder in "${MUTANT_BUILD:-}" "${work}"; do
+  [[ -n "${folder}" ]] || continue
+  folder="$(realpath -m --relative-to="${root}" "${folder}")"
+  [[ "${folder}" == ..* || "${folder}" == /* ]] || excludes+=("--exclude=./${folder}")
+done
+
+# The copies are built by make of their own, so nothing of a calling make may
+# leak into them, BUILD above all.
+unset MAKEFLAGS MFLAGS MAKELEVEL MAKEOVERRIDES
+
+# Verilator builds of the copies share one compiler cache when ccache is there,
+# because most of the C++ of a mutant is the same as that of the test build.
+# Paths are hashed relative to each copy, so a copy hits what the tree built.
+if [[ -z "${OBJCACHE:-}" ]] && command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${CCACHE_DIR:-${work}/ccache}"
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime"
+fi
+
+# -----------------------------------------------------------------------------
+# Line lookup
+# -----------------------------------------------------------------------------
+# locate FILE LINE OLD prints the line that holds OLD: the recorded one while it
+# still reads OLD, or else the only line of the file that does. The code is
+# compared without its comment and surrounding blanks, as the draw takes it.
+locate() {
+  MUTANT_OLD="$3" awk -v line="$2" '
+    {
+      text = $0
+      sub(/\/\/.*$/, "", text)
+      gsub(/^[ \t]+|[ \t\r]+$/, "", text)
+      if (text == ENVIRON["MUTANT_OLD"]) {
+        found++
+        where = NR
+        if (NR == line) same = 1
+      }
+    }
+    END {
+      if (same) print "same", line
+      else if (found == 1) print "moved", where
+      else if (found == 0) print "gone", 0
+      else print "ambiguous", found
+    }' "$1"
+}
+
+# the table row of one mutant
+row_fields() {
+  local table="$1" wanted="$2"
+  awk -F '\t' -v id="${wanted}" '$1 == id { print; exit }' "${table}"
+}
+
+check_table() {
+  local table="$1" bad=0
+  local id unit file line kind old new target verdict where
+  while IFS=$'\t' read -r id unit file line kind old new target; do
+    [[ "${id}" == "id" ]] && continue
+    if [[ ! -f "${root}/${file}" ]]; then
+      echo "${id} ${unit} GONE ${file} does not exist"
+      bad=1
+      continue
+    fi
+    read -r verdict where < <(locate "${root}/${file}" "${line}" "${old}")
+    case "${verdict}" in
+      same)  echo "${id} ${unit} same ${file}:${line}" ;;
+      moved) echo "${id} ${unit} moved ${file}:${line} to line ${where}" ;;
+      gone)  echo "${id} ${unit} GONE ${file}:${line} no line reads as in the table"; bad=1 ;;
+      *)     echo "${id} ${unit} AMBIGUOUS ${file}:${line} old text found on ${where} lines"; bad=1 ;;
+    esac
+  done < "${table}"
+  return "${bad}"
+}
+
+# -----------------------------------------------------------------------------
+# One mutant
+# -----------------------------------------------------------------------------
 run_one() {
   local table="$1" wanted="$2"
   local id unit file line kind old new target
-  while IFS=$'\t' read -r id unit file line kind old new target; do
-    [[ "${id}" == "${wanted}" ]] && break
-  done < "${table}"
+  IFS=$'\t' read -r id unit file line kind old new target < <(row_fields "${table}" "${wanted}")
 
   local copy="${work}/${id}"
   rm -rf "${copy}"
   mkdir -p "${copy}"
-  tar -C "${root}" --exclude=./build --exclude=./.git -cf - . | tar -C "${copy}" -xf -
+  tar -C "${root}" "${excludes[@]}" -cf - . | tar -C "${copy}" -xf -
 
-  # the table line must still hold the old text
-  local current
-  current="$(sed -n "${line}p" "${copy}/${file}" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')"
-  if [[ "${current}" != "${old}" ]]; then
-    echo "${id} ${unit} NOLINE ${file}:${line} no longer reads as in the table"
+  local verdict where note=""
+  if [[ ! -f "${copy}/${file}" ]]; then
+    echo "${id} ${unit} NOLINE ${file} does not exist"
     return
   fi
+  read -r verdict where < <(locate "${copy}/${file}" "${line}" "${old}")
+  case "${verdict}" in
+    same)  ;;
+    moved) note=" (line moved from ${line} to ${where})"; line="${where}" ;;
+    gone)  echo "${id} ${unit} NOLINE ${file}:${line} no line reads as in the table"; return ;;
+    *)     echo "${id} ${unit} AMBIGUOUS ${file}:${line} old text found on ${where} lines"; return ;;
+  esac
+
   MUTANT_LINE="${line}" MUTANT_NEW="${new}" python3 - "${copy}/${file}" <<'PY'
 import os, sys
 path = sys.argv[1]
@@ -43,33 +128,38 @@ lines[number] = indent + os.environ["MUTANT_NEW"]
 open(path, "w").write("\n".join(lines))
 PY
 
-  local build
-  if [[ "${target}" == test-top-* ]]; then
-    build="tb-build"
-  else
-    build="build/test/${target#test-}/Vtest"
-  fi
-  if ! make -C "${copy}" -s "${build}" > "${copy}/build.log" 2>&1; then
-    echo "${id} ${unit} NOBUILD see ${copy}/build.log"
+  export CCACHE_BASEDIR="${copy}"
+
+  # the test's own binary, which may be another test's build
+  if ! make -C "${copy}" -s BUILD=build "build-${target}" > "${copy}/build.log" 2>&1; then
+    echo "${id} ${unit} NOBUILD${note} see ${copy}/build.log"
     return
   fi
 
   local status=0
-  timeout "${MUTANT_TIMEOUT:-1200}" make -C "${copy}" -s "${target}" \
+  timeout "${MUTANT_TIMEOUT:-1200}" make -C "${copy}" -s BUILD=build "${target}" \
     > "${copy}/run.log" 2>&1 || status=$?
   if [[ ${status} -eq 124 ]]; then
-    echo "${id} ${unit} TIMEOUT wall clock, not a kill"
+    echo "${id} ${unit} TIMEOUT${note} wall clock, not a kill"
   elif [[ ${status} -ne 0 ]]; then
-    echo "${id} ${unit} KILLED by ${target}"
+    echo "${id} ${unit} KILLED by ${target}${note}"
     rm -rf "${copy}"
   else
-    echo "${id} ${unit} SURVIVED ${target}"
+    echo "${id} ${unit} SURVIVED ${target}${note}"
   fi
 }
 
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
 if [[ "${1:-}" == "--one" ]]; then
   run_one "$2" "$3"
   exit 0
+fi
+
+if [[ "${1:-}" == "--check" ]]; then
+  check_table "$2"
+  exit $?
 fi
 
 table="$1"
@@ -87,6 +177,7 @@ if [[ ${#ids[@]} -eq 0 ]]; then
   exit 1
 fi
 
+export MUTANT_WORK="${work}"
 printf '%s\n' "${ids[@]}" |
   xargs -P "${jobs}" -I{} bash "$0" --one "${table}" {} | tee "${work}/results.txt"
 
@@ -103,6 +194,7 @@ while read -r id unit verdict _; do
 done < "${work}/results.txt"
 
 killed=$(grep -c ' KILLED ' "${work}/results.txt" || true)
+moved=$(grep -c 'line moved from' "${work}/results.txt" || true)
 total=${#ids[@]}
-echo "mutants: ${killed} of ${total} killed, ${waived} waived"
+echo "mutants: ${killed} of ${total} killed, ${waived} waived, ${moved} on moved lines"
 [[ $((killed + waived)) -eq ${total} && ${waived} -le 2 ]]
