@@ -1,0 +1,62 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs of the core units and the query order
+# =============================================================================
+# Included from the top Makefile. make formal runs the CI set of proofs and
+# covers, FORMAL_JOBS at a time. make formal-deep runs the deeper set, which
+# takes far longer and stays out of CI. Each task passes only when sby ends
+# with PASS, so a failed, undecided or timed-out proof fails the target.
+
+SBY         ?= sby
+FORMAL_DIR  := $(BUILD)/formal
+FORMAL_JOBS ?= 4
+
+FORMAL_CORE_SBY  := dv/formal/sre_formal_core.sby
+FORMAL_ORDER_SBY := dv/formal/sre_formal_order.sby
+FORMAL_CORE_DEPS := $(FORMAL_CORE_SBY) dv/formal/sre_formal_core.sv dv/formal/sre_formal_core.f \
+                    $(filter rtl/common/% rtl/core/sre_heavy% rtl/core/sre_light% rtl/core/sre_query%, \
+                      $(RTL_SOURCES)) $(HEADERS)
+FORMAL_ORDER_DEPS := $(FORMAL_ORDER_SBY) dv/formal/sre_formal_order.sv \
+                     dv/formal/sre_formal_order.f $(RTL_SOURCES) $(HEADERS)
+
+FORMAL_CI_TASKS   := core_packet core_bytes core_reinstall core_evict_query core_cover \
+                     core_reinstall_cover \
+                     order order_cover
+FORMAL_DEEP_TASKS := core_packet3 core_mixed core_one_bucket core_state core_state_bytes \
+                     core_state_cover
+
+.PHONY: formal formal-deep formal-tasks formal-deep-tasks
+.PHONY: $(addprefix formal-,$(FORMAL_CI_TASKS) $(FORMAL_DEEP_TASKS))
+
+formal:
+	@$(call need,$(SBY))
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) formal-tasks
+	@echo "formal: passed $(FORMAL_CI_TASKS)"
+
+formal-deep:
+	@$(call need,$(SBY))
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) formal-deep-tasks
+	@echo "formal-deep: passed $(FORMAL_DEEP_TASKS)"
+
+formal-tasks: $(addprefix formal-,$(FORMAL_CI_TASKS))
+
+formal-deep-tasks: $(addprefix formal-,$(FORMAL_DEEP_TASKS))
+
+# sby_task: sby file, task name, work folder name
+define sby_task
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/$(3)
+	@start=$$(date +%s); status=0; \
+	  $(SBY) -f $(1) -d $(FORMAL_DIR)/$(3) $(2) > $(FORMAL_DIR)/$(3).log 2>&1 || status=$$?; \
+	  grep -E "summary:|DONE" $(FORMAL_DIR)/$(3).log | tail -n 4; \
+	  echo "formal $(3): $$(cat $(FORMAL_DIR)/$(3)/status 2>/dev/null || echo ERROR)" \
+	    "in $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 && grep -q "^PASS" $(FORMAL_DIR)/$(3)/status
+endef
+
+$(addprefix formal-core_,packet bytes reinstall evict_query cover reinstall_cover \
+  packet3 mixed one_bucket state state_bytes state_cover): \
+formal-core_%: $(FORMAL_CORE_DEPS)
+	$(call sby_task,$(FORMAL_CORE_SBY),$*,core_$*)
+
+formal-order formal-order_cover: formal-%: $(FORMAL_ORDER_DEPS)
+	$(call sby_task,$(FORMAL_ORDER_SBY),$*,$*)

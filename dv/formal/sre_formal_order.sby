@@ -1,0 +1,45 @@
+[tasks]
+order
+order_cover
+
+[options]
+order: mode bmc
+order_cover: mode cover
+depth 44
+
+order: timeout 600
+order_cover: timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -f sre_formal_order.f
+prep -top sre_formal_order
+memory_map -formal
+opt_clean
+
+[files]
+rtl/sre_defs.vh
+rtl/common/sre_ram_1r1w.v
+rtl/common/sre_fifo.v
+rtl/common/sre_skid_buffer.v
+rtl/core/sre_ingress.v
+rtl/core/sre_hash.v
+rtl/core/sre_heavy_fetch.v
+rtl/core/sre_heavy_order.v
+rtl/core/sre_heavy_tests.v
+rtl/core/sre_heavy_decide.v
+rtl/core/sre_heavy_store.v
+rtl/core/sre_heavy.v
+rtl/core/sre_light_row.v
+rtl/core/sre_light.v
+rtl/core/sre_query.v
+rtl/core/sre_epoch.v
+rtl/core/sre_export_stream.v
+rtl/core/sre_export_writer.v
+rtl/core/sre_export.v
+rtl/core/sre_csr.v
+rtl/core/sre_top.v
+dv/formal/sre_formal_order.sv
+dv/formal/sre_formal_order.f
