@@ -6,16 +6,45 @@ SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT_DIR := $(abspath $(SYN_DIR)/..)
 
 # -----------------------------------------------------------------------------
+# Reduced sizes
+# -----------------------------------------------------------------------------
+# PNR_UNIT names the module that the layout takes through the flow, at the
+# sizes below. Without it the flow synthesizes sre_top at the default sizes.
+# At these sizes every heavy and light RAM is still above the flop limit, so
+# the fakeregfile_128x64 tiles stay in the layout as macros.
+PNR_UNIT           ?=
+PNR_HEAVY_TABLES   := 4
+PNR_HEAVY_DEPTH    := 128
+PNR_LIGHT_COUNTERS := 1024
+
+# size parameters each module declares
+SIZES_ALL          := HEAVY_TABLES $(PNR_HEAVY_TABLES) HEAVY_DEPTH $(PNR_HEAVY_DEPTH) \
+                      LIGHT_COUNTERS $(PNR_LIGHT_COUNTERS)
+sizes_sre_top      := $(SIZES_ALL)
+sizes_sre_hash     := $(SIZES_ALL)
+sizes_sre_heavy    := $(SIZES_ALL)
+sizes_sre_export   := $(SIZES_ALL)
+sizes_sre_csr      := $(SIZES_ALL)
+sizes_sre_light    := LIGHT_COUNTERS $(PNR_LIGHT_COUNTERS)
+sizes_sre_epoch    := HEAVY_DEPTH $(PNR_HEAVY_DEPTH) LIGHT_COUNTERS $(PNR_LIGHT_COUNTERS)
+sizes_sre_ingress  :=
+sizes_sre_query    :=
+
+# -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
-export DESIGN_NAME          = sre_top
+export DESIGN_NAME          = $(if $(PNR_UNIT),$(PNR_UNIT),sre_top)
 export DESIGN_NICKNAME      = sre
 export PLATFORM             = asap7
 
 export VERILOG_FILES        = $(addprefix $(ROOT_DIR)/,$(shell sed -n 's|^\([a-z][^ +]*\.v\)$$|\1|p' $(ROOT_DIR)/rtl/sre.f)) \
                               $(SYN_DIR)/fakeregfile_128x64_bb.v
 export VERILOG_INCLUDE_DIRS = $(ROOT_DIR)/rtl
+export VERILOG_TOP_PARAMS   = $(if $(PNR_UNIT),$(sizes_$(PNR_UNIT)))
 export SDC_FILE             = $(SYN_DIR)/constraints.sdc
+
+# The SDC times rst_n only in a layout run, where the reset tree is buffered
+export SRE_RESET_TIMED      = $(if $(PNR_UNIT),1,0)
 
 # -----------------------------------------------------------------------------
 # Macros
@@ -37,9 +66,26 @@ export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE       =
 
 # -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+# The hash and CSR units carry the hash matrix across their ports (6,144 pins
+# at the reduced sizes), which needs a die edge longer than their cells do.
+utilization_sre_hash       := 20
+utilization_sre_csr        := 20
+export CORE_UTILIZATION     = $(or $(utilization_$(PNR_UNIT)),40)
+export CORE_ASPECT_RATIO    = 1
+export CORE_MARGIN          = 2
+export PLACE_DENSITY        = 0.60
+
+# -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
 export CORNER               = WC
 export CORNERS              = WC BC
 export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_final.tcl

@@ -2,7 +2,7 @@
 # synth.mk : full-size synthesis and slow-corner timing
 # =============================================================================
 
-SYNTH_BUILD   := $(CURDIR)/build/synth
+SYNTH_BUILD   := $(abspath $(BUILD))/synth
 SYNTH_CONFIG  := $(CURDIR)/syn/config.mk
 SYNTH_THREADS ?= 4
 STA           ?= sta
