@@ -36,7 +36,9 @@ COMMON_CHECKERS := dv/checkers/sre_fifo_checker.sv \
 # Each entry is a top module followed by its parameter overrides, separated by
 # colons. A top under rtl/common is read with the shared modules only, and any
 # other top with the whole of rtl/sre.f.
-DESIGNS ?= sre_top
+DESIGNS ?= sre_top \
+           sre_top:HEAVY_TABLES=4:HEAVY_DEPTH=128:LIGHT_COUNTERS=1024 \
+           sre_top:HEAVY_TABLES=2:HEAVY_DEPTH=4:LIGHT_COUNTERS=64
 
 design_top    = $(word 1,$(subst :, ,$(1)))
 design_params = $(wordlist 2,100,$(subst :, ,$(1)))
