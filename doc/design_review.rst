@@ -44,8 +44,11 @@ are listed in the following table.
        ``b`` bytes in ``u`` units, is exported, and the invariant is stated in
        bytes with it.
      - The top-level scoreboard checks the sum invariant of both rows on every
-       epoch exported with its light array, in both count modes. The formal
-       proof is not yet written.
+       epoch exported with its light array, in both count modes. The light
+       checker asserts the rounding carried on every update. The formal task
+       core_bytes checks the rounding of every light operation against the
+       sequential reference, and core_state_bytes of ``make formal-deep``
+       checks the invariant itself on the read-back tables.
    * - DR-3
      - Timer swaps on while software rewrites the matrices. A commit after
        word 40 starts an epoch with a mix of old and new matrices.
@@ -70,15 +73,18 @@ are listed in the following table.
      - Tests are computed at HF on forwarded data, and the deciding operation
        precomputes its successor's tests for each of its outcomes. The loop is
        selection only.
-     - ``make synth`` with the heavy loop reported, and test ``one_bucket``
-       at λ = 2 in both count modes.
+     - ``make synth`` with the heavy loop reported, test ``one_bucket`` at
+       λ = 2 in both count modes, and the formal tasks core_packet and
+       core_bytes, which check forwarding against a sequential reference for
+       operations back to back on shared buckets.
    * - DR-6
      - Byte mode, λ = 32, vote+ = 2^31 + 100. Truncated to 36 bits, λ times
        vote+ is 3,200, so three records evict a flow of 2 GiB.
      - Moderate
      - The eviction compare keeps the full 41 bits.
      - Test ``big_flow``, the heavy unit test ``heavy_saturate`` and a
-       reference model self-test case.
+       reference model self-test case. The formal tasks reach only small
+       products of λ and vote+, so they do not cover this case.
    * - DR-7
      - A serial sweep needs two reads per heavy beat and eight per light beat,
        so an export takes 32,800 cycles instead of about 8,200.
@@ -165,7 +171,9 @@ specification. The plan was changed as stated.
      - Test ``install_flag``, the directed reinstall case of the heavy unit
        test at every distance, and the reference model self-test ``reinstall``
        with its random runs, which check that no unsaturated flow falls
-       short.
+       short. The formal tasks core_reinstall
+       and core_reinstall_cover check the ghost count of F through the
+       re-install with free lengths, λ and indices.
 
 4. Review of the Size Parameters and Register Changes
 =====================================================

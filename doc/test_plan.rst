@@ -35,72 +35,219 @@ The unit and model tests are listed in the following table. Each runs with
 Test                    Checks
 ======================  ==================================================================
 model-selftest          Reference model against cases worked by hand from the
-                        specification, and its sum invariant on random runs
-common                  FIFO, skid buffer and RAM wrapper against queue and array models
+                        specification at the default size and at 2/16/256, and its sum
+                        invariant on random runs at three sizes
+common                  FIFO, skid buffer and RAM wrapper against queue and array models,
+                        including a tiled RAM shallower than one tile
 ingress                 Merge order, query spacing and credits, key formats, record rate
-epoch                   Epoch manager and CSR block: registers, arming, deferral, timer,
-                        hold window, counters
-export                  Export unit alone: slot layout, ring, errors, drops, reset
+epoch                   Epoch manager and CSR block against a cycle-exact reference of
+                        every AXI4-Lite ready and response (section 11 of the
+                        specification), registers, GEOMETRY, arming, hold window,
+                        CLOSED reads in the drain, deferral, counters, and timer epochs
+                        of 1, 2, 3, 4, 139, 140, 141, 300 and 1,000 cycles measured from
+                        commit to commit
+epoch_reduced           The epoch test at 2/128/1024, where the matrix range ends earlier
+export                  Export unit alone: slot layout, ring, errors, drops, reset, and
+                        an AWREADY and WREADY pattern that fills both writer skid buffers
+                        while they drain
+export_smallest         The export test at 2/4/64, with burst legality checked
+export_reduced          The export test at 4/128/1024
 heavy                   sre_heavy alone at one operation per cycle: small key pools on
                         one bucket set, λ 2 to 32, both count modes, forwarding at every
                         distance, resets, maintenance read-back of every bucket
+heavy_small             The heavy test at 2/4/64, the size of the formal harness, where
+                        every key of a pool collides
 heavy_saturate          Byte-mode vote+ overflow and vote- saturation at λ 32
 heavy_packet_saturate   Packet-mode vote+ overflow reached with increments of 65,535
 ======================  ==================================================================
 
+Sizes are written as ``HEAVY_TABLES/HEAVY_DEPTH/LIGHT_COUNTERS``.
+
 The top-level tests are listed in the following table. Each runs with
 ``make test-top-<name>``, on its own fixed seed.
 
-======================  ==================================================================
-Test                    Checks
-======================  ==================================================================
-smoke                   Records and queries in key mode 0, two exports
-key_modes               Every key mode and the version filter, counters
-count_modes             Packet and byte mode, lengths 0 to 65,535
-heavy_rules             Install, match, charge and eviction in one bucket set at λ 2, 4
-                        and 32
-install_flag            Install behind a flagged lower bucket after an eviction
-random_100k             Over 100,000 records over every key and count mode, eight epochs
-                        exported by command swap
-hazards                 Same key 1 to 6 records apart, evicted key back 1 to 5 records
-                        later, queries right behind, both count modes, λ 2 and 32
-one_bucket              Every record on one bucket set at λ 2, record accepted every cycle
-light_saturation        Light counters saturated in both count modes, lost tallies
-vplus_saturation_bytes  Byte-mode vote+ overflow at 2^36 bytes with about 1.05 million
-                        maximum-length records
-big_flow                Byte mode at λ 32, a flow past 2^31 bytes charged without early
-                        eviction, and the threshold itself
-qry_saturated           Both ports saturated for 100,000 cycles, query order, record rate
-rec_idle_rate           Query port idle, record rate over 100,000 cycles
-rsp_stall               m_axis_rsp stalled for 10,000 cycles at full record rate
-query_evict             Queries right behind an eviction, and for keys just installed,
-                        matched and charged
-swap_in_flight          Command swaps with traffic in flight, key and count mode changes,
-                        queries saturated
-cfg_rewrite             Timer swaps while the matrices are rewritten, armed and unarmed
-cfg_commit_race         Shadow and arm writes from 2 cycles before to 4 after a swap
-export_disabled         Timer swaps and queries with export disabled, then enabled
-export_errors           SLVERR and DECERR on data bursts and completion records
-ring_full               Full ring, deferred swaps counted once, slots freed
-epoch_min_length        Timer epochs at and below the minimum epoch length
-ring_shutdown           Export disabled while an epoch waits, ring registers locked and
-                        rewritten, a started export finished
-reset_mid_traffic       Reset during records, queries and an export burst, reset values,
-                        then a full epoch
-first_cycle             Accesses in the first cycle after reset and during initialization
-counters                Every counter and interrupt cause
-accuracy_s08            Zipf trace of skew 0.8 (``make accuracy``)
-accuracy_s10            Zipf trace of skew 1.0 (``make accuracy``)
-accuracy_s12            Zipf trace of skew 1.2 (``make accuracy``)
-======================  ==================================================================
+==========================  ==================================================================
+Test                        Checks
+==========================  ==================================================================
+smoke                       Records and queries in key mode 0, two exports
+key_modes                   Every key mode and the version filter, counters
+count_modes                 Packet and byte mode, lengths 0 to 65,535
+heavy_rules                 Install, match, charge and eviction in one bucket set at λ 2, 4
+                            and 32
+install_flag                Install behind a flagged lower bucket after an eviction
+random_100k                 Over 100,000 records over every key and count mode, eight epochs
+                            exported by command swap
+hazards                     Same key 1 to 6 records apart, evicted key back 1 to 5 records
+                            later, queries right behind, both count modes, λ 2 and 32
+one_bucket                  Every record on one bucket set at λ 2, record accepted every cycle
+light_saturation            Light counters saturated in both count modes, lost tallies
+vplus_saturation_bytes      Byte-mode vote+ overflow at 2^36 bytes with about 1.05 million
+                            maximum-length records
+vplus_saturation_packets    Packet-mode vote+ overflow from a bucket at 2^36 - 4 written into
+                            the heavy RAM macros and the model, filled exactly, then
+                            overflowed 300 times: flag, light units, light saturation, the
+                            vote+ saturation counter and the export
+big_flow                    Byte mode at λ 32, a flow past 2^31 bytes charged without early
+                            eviction, and the threshold itself
+qry_saturated               Both ports saturated for 100,000 cycles, query order, record rate
+rec_idle_rate               Query port idle, record rate over 100,000 cycles
+rsp_stall                   m_axis_rsp stalled for 10,000 cycles at full record rate
+query_evict                 Queries right behind an eviction, and for keys just installed,
+                            matched and charged
+swap_in_flight              Command swaps with traffic in flight, key and count mode changes,
+                            queries saturated
+cfg_rewrite                 Timer swaps while the matrices are rewritten, armed and unarmed
+cfg_commit_race             Shadow and arm writes from 2 cycles before to 4 after a swap
+export_disabled             Timer swaps and queries with export disabled, then enabled
+export_errors               SLVERR and DECERR on data bursts and completion records
+ring_full                   Full ring, deferred swaps counted once, slots freed
+epoch_min_length            Timer epochs at and below the minimum epoch length
+epoch_length                Timer epochs of 8,600, 9,001 and 12,345 cycles last exactly their
+                            length from commit to commit, measured at ``irq``. Epochs of
+                            4,000, 2 and 1 cycles wait for the export and are counted once
+axil_write_order            Writes with address first, data first (1 to 20 cycles apart) or
+                            together, to every kind of register, with the response three
+                            cycles after the later handshake and the value read back
+axil_back_to_back           Runs of 40 writes and 40 reads back to back, a write run and a
+                            read run at once, a read right behind each write
+axil_resp_hold              BREADY or RREADY held low for 1 to 64 cycles with the next access
+                            offered, one response per access
+axil_read_write_race        A read from 2 cycles before to 3 after a write of the same
+                            register, in every write order: old value up to the cycle in
+                            which both are carried out, new value after
+axil_first_cycle            12 resets with accesses half taken or responses held, an access
+                            in the first cycle after each, a reset in an export burst
+axil_commit_holdoff         Shadow and arm writes aimed from 9 cycles before to 2 after timer
+                            commits, with the model, the generation in the responses and the
+                            exports in agreement
+ring_shutdown               Export disabled while an epoch waits, ring registers locked and
+                            rewritten, a started export finished
+reset_mid_traffic           Reset during records, queries and an export burst, reset values,
+                            then a full epoch
+first_cycle                 Accesses in the first cycle after reset and during initialization
+counters                    Every counter and interrupt cause
+accuracy_s08                Zipf trace of skew 0.8
+accuracy_s10                Zipf trace of skew 1.0
+accuracy_s12                Zipf trace of skew 1.2
+==========================  ==================================================================
 
 Every top-level test compares every response and every exported slot and
 completion record with the reference model, and checks the sum invariant of
 both rows on every epoch exported with its light array.
 
-3. Not Yet Covered
-==================
+2.1 Reduced Size
+----------------
 
-The formal harness of the three invariants and of forwarding equivalence, and
-the coverage measurement, are not written yet. The accuracy tests are run by
-``make accuracy`` and not by CI, because each takes several minutes.
+A second build of the testbench runs the block at the size given by
+``TB_SMALL_PARAMS`` in ``dv/tb/tests_small.mk`` (4/128/1024). The environment
+takes the sizes from the testbench parameters, checks GEOMETRY and the end of
+the matrix registers, and sizes the model, the slot checks and the hashes
+from them. Test ``small_<name>`` runs the body of test ``<name>`` and passes
+only on a reduced-size build, and a test written for the default size stops
+with an error at any other size. The reduced-size tests are listed in the
+following table.
+
+==============================  ==============================================
+Test                            Body
+==============================  ==============================================
+small_smoke                     smoke
+small_count_modes               count_modes
+small_random                    random_100k
+small_export                    export_errors
+small_first_cycle               first_cycle, initialization of 128 cycles
+small_swap_in_flight            swap_in_flight
+small_vplus_saturation_packets  vplus_saturation_packets
+==============================  ==============================================
+
+Every reduced-size test compares every response, slot and completion record
+with the model, as at the default size.
+
+3. Cover Points
+===============
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/tb/sre_tb_cover.sv``. Events at the ports are tracked there, and events
+known only to the model (evictions, saturations) reach it as strobes from the
+testbench. ``make coverage`` fails when a point of the list
+``dv/tb/cover_points.txt`` has no hit. The points are listed in the following
+table.
+
+============================  ================================================  ===========================
+Point                         Event                                             Hit by
+============================  ================================================  ===========================
+c_same_key_1 to c_same_key_5  A record whose last earlier record of the same    hazards, one_bucket and
+                              key was taken 1 to 5 cycles before                others
+c_evicted_key_back            The record right after an eviction carries the    hazards, one_bucket,
+                              evicted key                                       query_evict
+c_one_bucket_lambda2          8 or more records in a row on one bucket set at   one_bucket, hazards
+                              λ = 2
+c_query_evicted_key           A query for the evicted key, in the evicting      query_evict, hazards
+                              record's cycle or the next
+c_swap_in_flight_to_bytes     A packet-to-byte commit with records 4 or fewer   swap_in_flight
+                              cycles apart across it
+c_vplus_sat_packets           vote+ saturation in packet mode                   vplus_saturation_packets
+c_vplus_sat_bytes             vote+ saturation in byte mode                     vplus_saturation_bytes
+c_light_sat_packets           Light counter saturation in packet mode           light_saturation
+c_light_sat_bytes             Light counter saturation in byte mode             light_saturation
+c_ring_full_deferred          A full ring with a deferred swap                  ring_full
+c_data_slverr, c_data_decerr  SLVERR or DECERR on a data burst                  export_errors
+c_comp_slverr, c_comp_decerr  SLVERR or DECERR on a completion record           export_errors
+c_reset_records               Reset with a record taken in the last 16 cycles   reset_mid_traffic
+c_reset_queries               Reset with a query unanswered                     reset_mid_traffic
+c_reset_export                Reset with a burst's data partly written          reset_mid_traffic
+============================  ================================================  ===========================
+
+The bound checkers carry more cover properties, which the coverage summary
+reports for information.
+
+4. Formal Proofs
+================
+
+``make formal`` runs SymbiYosys (smtbmc with yices) on two harnesses in
+``dv/formal/``. Every task is a bounded check from reset, and a failed,
+undecided or timed-out task fails the target. No task is proved by induction.
+
+The core harness drives sre_heavy, sre_light and sre_query at 2/4/64 with a
+pool of four keys whose heavy and light indices are free constants, free
+lengths, units, λ, count mode, tags and bank switches, and queries mixed in,
+at one operation per cycle. It clears both banks through the maintenance
+channel, runs the operations, and compares every light operation and every
+query result, cycle by cycle, with a sequential reference that applies one
+operation at a time to its own tables. A tracked key keeps a ghost count, and
+every response for it must be at least that count unless its counters
+saturated. After a drain the harness reads back the checked bank through the
+maintenance port and checks every bucket and light word against the
+reference, the sum invariant of both rows with the tallies, and that no key
+owns two valid buckets. The order harness drives sre_top at 2/4/64 from
+``s_axis_qry`` to ``m_axis_rsp`` with a free ``m_axis_rsp_tready`` and checks
+that responses leave in acceptance order by tag, none lost or duplicated.
+The CI tasks are listed in the following table.
+
+====================  =====  ==========================================================
+Task                  Depth  Stimulus and checks
+====================  =====  ==========================================================
+core_packet           26     Up to two free operations in packet mode: light
+                             operations, query results and the ghost count
+core_bytes            26     The same in byte mode, with the rounding carried
+core_reinstall        29     The DD-1 shape (F evicted by G and back behind it), free
+                             lengths, λ and indices
+core_evict_query      29     A query for a key evicted by the record just ahead of it
+core_cover            32     The cover statements of the core harness, both count modes
+core_reinstall_cover  29     Cover of the DD-1 re-install
+order                 40     Query order, no response lost or duplicated
+order_cover           40     The cover statements of the order harness
+====================  =====  ==========================================================
+
+The CI depths end before the read-back of the tables, so the bucket words,
+the sum invariant and single ownership are checked only by the deeper tasks
+of ``make formal-deep`` (depth up to 44, outside CI): core_state and
+core_state_bytes read the tables back, core_one_bucket sends eight records
+of three keys to one bucket set in byte mode, and core_packet3, core_mixed,
+core_prefixed, core_reinstall_bytes and core_evict_bytes widen the stimulus.
+Vote+ never saturates within these depths, so the proofs cover the
+unsaturated vote+ range only, and the 41-bit eviction compare of DR-6 is
+exercised only with the small products reachable there. The same properties
+run as concurrent assertions in simulation: forwarding against a sequential
+mirror, per-operation conservation and single ownership in the heavy and
+light checkers, and the ghost count and the response order in
+``dv/checkers/sre_top_checker.sv``.
