@@ -18,11 +18,14 @@ FORMAL_CORE_DEPS := $(FORMAL_CORE_SBY) dv/formal/sre_formal_core.sv dv/formal/sr
 FORMAL_ORDER_DEPS := $(FORMAL_ORDER_SBY) dv/formal/sre_formal_order.sv \
                      dv/formal/sre_formal_order.f $(RTL_SOURCES) $(HEADERS)
 
-FORMAL_CI_TASKS   := core_packet core_bytes core_reinstall core_evict_query core_cover \
-                     core_reinstall_cover \
-                     order order_cover
-FORMAL_DEEP_TASKS := core_packet3 core_mixed core_one_bucket core_state core_state_bytes \
-                     core_state_cover
+FORMAL_CORE_CI    := packet bytes reinstall evict_query cover reinstall_cover
+FORMAL_CORE_DEEP  := packet3 prefixed mixed reinstall_bytes evict_bytes one_bucket state \
+                     state_bytes state_cover
+
+# longest first, so the four job slots stay busy
+FORMAL_CI_TASKS   := core_packet core_bytes order core_reinstall core_evict_query core_cover \
+                     core_reinstall_cover order_cover
+FORMAL_DEEP_TASKS := $(addprefix core_,$(FORMAL_CORE_DEEP))
 
 .PHONY: formal formal-deep formal-tasks formal-deep-tasks
 .PHONY: $(addprefix formal-,$(FORMAL_CI_TASKS) $(FORMAL_DEEP_TASKS))
@@ -53,8 +56,7 @@ define sby_task
 	  test $$status -eq 0 && grep -q "^PASS" $(FORMAL_DIR)/$(3)/status
 endef
 
-$(addprefix formal-core_,packet bytes reinstall evict_query cover reinstall_cover \
-  packet3 mixed one_bucket state state_bytes state_cover): \
+$(addprefix formal-core_,$(FORMAL_CORE_CI) $(FORMAL_CORE_DEEP)): \
 formal-core_%: $(FORMAL_CORE_DEPS)
 	$(call sby_task,$(FORMAL_CORE_SBY),$*,core_$*)
 

@@ -1,3 +1,6 @@
+// =============================================================================
+// sre_formal_core.f : files of the core unit proofs, as sby copies them
+// =============================================================================
 --top sre_formal_core
 +incdir+.
 sre_ram_1r1w.v

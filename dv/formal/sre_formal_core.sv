@@ -12,6 +12,7 @@ module sre_formal_core #(
     parameter int SHAPE          = 0,
     parameter int LAST_OP_STEP   = 30,
     parameter int MAX_OPS        = 255,
+    parameter int READBACK_COVER = 0,
     // the first read-back falls at least SRE_DRAIN_CYCLES after the stamp of
     // the last operation, one cycle before it reached the heavy part
     parameter int DRAIN          = `SRE_DRAIN_CYCLES - 3
@@ -201,8 +202,11 @@ module sre_formal_core #(
   //   2  F, H, G, query F, query G, with the same sharing
   //   3  eight records over keys 0, 1, 2 in turn, all on one bucket set
   //   4  F, H, G, G, F, query F, the packet-mode form of shape 1
+  //   5  F, H, G, G, query F, query G, the packet-mode form of shape 2
+  //   6  records of keys 2 and 3, then free operations
   localparam int SHAPE_OPS = (SHAPE == 1 || SHAPE == 2) ? 5 : (SHAPE == 3) ? 8 :
-                             (SHAPE == 4) ? 6 : 0;
+                             (SHAPE == 4 || SHAPE == 5) ? 6 : (SHAPE == 6) ? 2 : 0;
+  localparam logic SHAPE_FREE_TAIL = SHAPE == 6;
 
   function automatic logic [2:0] shape_op(input int index);
     // query flag and key of operation index
@@ -229,6 +233,15 @@ module sre_formal_core #(
            4: return {1'b0, 2'd0};
            default: return {1'b1, 2'd0};
          endcase
+      5: case (index)
+           0: return {1'b0, 2'd0};
+           1: return {1'b0, 2'd2};
+           2: return {1'b0, 2'd1};
+           3: return {1'b0, 2'd1};
+           4: return {1'b1, 2'd0};
+           default: return {1'b1, 2'd1};
+         endcase
+      6: return {1'b0, 2'(index + 2)};
       default: return {1'b0, 2'(index % 3)};
     endcase
   endfunction
@@ -241,13 +254,16 @@ module sre_formal_core #(
     if (SHAPE != 0) begin
       assume (!in_switch);
       if (ops_phase) begin
-        assume (in_stop == (shape_index >= 8'(SHAPE_OPS)));
+        if (!SHAPE_FREE_TAIL) begin
+          assume (in_stop == (shape_index >= 8'(SHAPE_OPS)));
+        end
         if (shape_index < 8'(SHAPE_OPS)) begin
+          assume (!in_stop);
           assume (in_valid);
           assume ({in_query, in_key} == shape_op(int'(shape_index)));
         end
       end
-      if (SHAPE == 1 || SHAPE == 2 || SHAPE == 4) begin
+      if (SHAPE == 1 || SHAPE == 2 || SHAPE == 4 || SHAPE == 5) begin
         assume (pool_hidx[1][0] == pool_hidx[0][0] && pool_hidx[2][0] == pool_hidx[0][0]);
         assume (pool_hidx[1][1] == pool_hidx[2][1]);
         assume (pool_hidx[0][1] != pool_hidx[2][1]);
@@ -1174,7 +1190,7 @@ module sre_formal_core #(
       cover (record_after_eviction);
       cover (op_record && e_reinstall);
       cover (reinstalled_answer);
-      if (SHAPE == 4) begin
+      if (READBACK_COVER != 0) begin
         cover (read_done_reg);
       end
     end

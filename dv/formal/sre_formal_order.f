@@ -1,3 +1,6 @@
+// =============================================================================
+// sre_formal_order.f : files of the query-order proof, as sby copies them
+// =============================================================================
 --top sre_formal_order
 +incdir+.
 sre_ram_1r1w.v

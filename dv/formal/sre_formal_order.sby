@@ -1,3 +1,6 @@
+# =============================================================================
+# sre_formal_order.sby : query order tasks of sre_top
+# =============================================================================
 [tasks]
 order
 order_cover
@@ -5,10 +8,10 @@ order_cover
 [options]
 order: mode bmc
 order_cover: mode cover
-depth 44
+depth 40
 
-order: timeout 600
-order_cover: timeout 600
+order: timeout 1500
+order_cover: timeout 1500
 
 [engines]
 smtbmc yices

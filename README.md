@@ -164,7 +164,7 @@ all eight pass: light operations and query results equal a sequential
 reference cycle by cycle in both count modes, a tracked key is never
 underestimated (including the re-install of review finding DD-1 and a query
 behind the eviction of its key), and `sre_top` returns every query response
-once and in order. It takes about 4 minutes with four jobs on a loaded
+once and in order. It took 4 to 10 minutes with four jobs on a loaded
 machine. The read-back checks of the tables (bucket words, the sum invariant
 and single ownership) need depth 44 and run in `make formal-deep`, outside
 CI. The test plan lists each task and what it leaves out.
