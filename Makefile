@@ -161,8 +161,8 @@ include dv/tb/tb.mk
 include dv/formal/formal.mk
 include syn/synth.mk
 # layout and netlist simulation, release steps outside CI
--include syn/pnr.mk
--include dv/gate/gate.mk
+include syn/pnr.mk
+include dv/gate/gate.mk
 
 .PHONY: all lint elab test mutants-ci mutants-check clean
 .SECONDEXPANSION:

@@ -36,7 +36,7 @@ include dv/tb/tests_hazard.mk dv/tb/tests_epoch.mk dv/tb/tests_export.mk \
 # tb_top, and TB_SMALL_TESTS, which run on a second binary built with them.
 TB_SMALL_PARAMS ?=
 TB_SMALL_TESTS  ?=
--include dv/tb/tests_small.mk
+include dv/tb/tests_small.mk
 
 # tests that fail on the current design, listed in the README as known issues;
 # test-top runs every test, and make test and test-top-ci leave these out
