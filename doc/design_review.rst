@@ -45,10 +45,11 @@ are listed in the following table.
        bytes with it.
      - The top-level scoreboard checks the sum invariant of both rows on every
        epoch exported with its light array, in both count modes. The light
-       checker asserts the rounding carried on every update. The formal task
-       core_bytes checks the rounding of every light operation against the
-       sequential reference, and core_state_bytes of ``make formal-deep``
-       checks the invariant itself on the read-back tables.
+       checker asserts the rounding carried on every update. In the formal
+       harness only the byte-mode shapes of ``make formal-deep``
+       (core_evict_bytes passed) produce light updates that carry rounding,
+       and core_state_bytes, which checks the invariant on the read-back
+       tables, has not finished a run.
    * - DR-3
      - Timer swaps on while software rewrites the matrices. A commit after
        word 40 starts an epoch with a mix of old and new matrices.
@@ -75,8 +76,9 @@ are listed in the following table.
        selection only.
      - ``make synth`` with the heavy loop reported, test ``one_bucket`` at
        λ = 2 in both count modes, and the formal tasks core_packet and
-       core_bytes, which check forwarding against a sequential reference for
-       operations back to back on shared buckets.
+       core_bytes, which check forwarding at distances 1 to 3 for two free
+       operations. The one-bucket formal task of ``make formal-deep`` has not
+       finished a run.
    * - DR-6
      - Byte mode, λ = 32, vote+ = 2^31 + 100. Truncated to 36 bits, λ times
        vote+ is 3,200, so three records evict a flow of 2 GiB.

@@ -244,7 +244,11 @@ of ``make formal-deep`` (depth up to 44, outside CI): core_state and
 core_state_bytes read the tables back, core_one_bucket sends eight records
 of three keys to one bucket set in byte mode, and core_packet3, core_mixed,
 core_prefixed, core_reinstall_bytes and core_evict_bytes widen the stimulus.
-Vote+ never saturates within these depths, so the proofs cover the
+No free run in CI reaches an eviction, and the order proof holds at most two
+queries at once. Of the deeper tasks, core_packet3, core_prefixed,
+core_mixed and core_evict_bytes passed, core_reinstall_bytes was undecided
+after 13 minutes, and the read-back and one-bucket tasks have not finished a
+run. Vote+ stays below 2^18 within these depths, so the proofs cover the
 unsaturated vote+ range only, and the 41-bit eviction compare of DR-6 is
 exercised only with the small products reachable there. The same properties
 run as concurrent assertions in simulation: forwarding against a sequential

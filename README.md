@@ -160,8 +160,9 @@ path of real logic is the HF stage at 1.38 ns. The synthesis run takes about
 
 `make formal` runs eight SymbiYosys tasks, all bounded checks from reset at
 two sub-tables of four buckets and 64 light counters (depths 26 to 40), and
-all eight pass: light operations and query results equal a sequential
-reference cycle by cycle in both count modes, a tracked key is never
+all eight pass. With at most two free operations, or a fixed shape of six,
+light operations and query results equal a sequential reference cycle by
+cycle in both count modes, a tracked key is never
 underestimated (including the re-install of review finding DD-1 and a query
 behind the eviction of its key), and `sre_top` returns every query response
 once and in order. It took 4 to 10 minutes with four jobs on a loaded
@@ -197,8 +198,9 @@ stands, with its reason.
 - The CI formal tasks end before the read-back of the tables, so the sum
   invariant, single ownership and the equality of every bucket word are
   proved only by `make formal-deep`, which is outside CI and whose read-back
-  tasks had no recorded result when this release was cut. No proof is
-  unbounded, and vote+ never saturates within the proof depths.
+  tasks have not finished a run. The proofs are shallow (two free
+  operations, no free eviction), none is unbounded, and vote+ never
+  saturates within the proof depths.
 - The high word of a 48-bit counter never moves in a top-level test, because
   no test reaches 2^32 events. The latch is checked only with a preset counter
   in the epoch unit test.
