@@ -74,9 +74,9 @@ def layout_check(work):
                         rf"area {number}\s*$", path, "cell line")[-1]
     die = match_lines(text, rf"^die {number} x {number} core {number} x {number}\s*$",
                       path, "die line")[-1]
-    # only a unit with rst_n and a stream ready port has these lines
+    # only a unit with rst_n and a ready port has these lines
     reset = {}
-    for corner, rest in re.findall(r"^reset_to_ready (\S+) (.*)$", text, re.MULTILINE):
+    for corner, rest in re.findall(r"^reset_to_ready (\S+)\s+(.*)$", text, re.MULTILINE):
         if rest.strip() == "unconstrained":
             reset[corner] = None
             continue
@@ -92,7 +92,7 @@ def final_report(work):
     drc = route_drc(work)
     corners, (signal_nets, routed_nets), cells, die, reset = layout_check(work)
 
-    failures = [f"rst_n to tready not timed at {corner}"
+    failures = [f"rst_n to ready not timed at {corner}"
                 for corner, timing in reset.items() if timing is None]
     if routed_nets != signal_nets:
         failures.append(f"{signal_nets - routed_nets} nets unrouted")
@@ -112,9 +112,9 @@ def final_report(work):
         print(f"{corner:<18} {setup_ws:9.3f}  {setup_tns:9.3f}  {hold_ws:9.3f}  {hold_tns:9.3f}")
     for corner, timing in reset.items():
         if timing is None:
-            print(f"rst_n to tready    {corner} not timed")
+            print(f"rst_n to ready     {corner} not timed")
         else:
-            print(f"rst_n to tready    {corner} arrival {timing[0]:.3f} ns, slack {timing[1]:.3f} ns")
+            print(f"rst_n to ready     {corner} arrival {timing[0]:.3f} ns, slack {timing[1]:.3f} ns")
     print(f"Standard cells     {cells[0]} ({float(cells[1]):.1f} um2)")
     print(f"Macros             {cells[2]} ({float(cells[3]):.1f} um2)")
     print(f"Die                {float(die[0]):.1f} x {float(die[1]):.1f} um "

@@ -29,6 +29,7 @@ pnr_tiles_sre_light := $(shell echo $$(( 2 * 2 * \
                          (($(PNR_COUNTERS) / 8 + $(PNR_TILE_WORDS) - 1) / $(PNR_TILE_WORDS)) )))
 pnr_tiles_sre_top   := $(shell echo $$(( $(pnr_tiles_sre_heavy) + $(pnr_tiles_sre_light) )))
 pnr_tiles            = $(or $(pnr_tiles_$(1)),0)
+
 pnr_flow       = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(PNR_BUILD)/$(1) \
                  PNR_UNIT=$(1) NUM_CORES=$(PNR_THREADS)

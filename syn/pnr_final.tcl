@@ -19,10 +19,11 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
-# Reset to stream readies
+# Reset to readies
 # -----------------------------------------------------------------------------
 set reset_port [get_ports -quiet rst_n]
-set ready_ports [get_ports -quiet {s_axis_rec_tready s_axis_qry_tready}]
+set ready_ports [get_ports -quiet {s_axis_rec_tready s_axis_qry_tready s_axil_awready
+  s_axil_wready s_axil_arready}]
 if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
   foreach corner $::env(CORNERS) {
     set path [lindex [find_timing_paths -from $reset_port -to $ready_ports \

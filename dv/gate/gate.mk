@@ -61,9 +61,9 @@ gate-x: $(GATE_NETLIST) dv/gate/tb_gate_x.v $(GATE_MACROS)
 # gate-test
 # -----------------------------------------------------------------------------
 # Verilator takes the cells from their Liberty functions. The netlist is
-# flattened and renamed so that a sized shell can stand in for sre_top, and
-# the bound checkers are left out, as their RTL modules are gone. SRE_GATE_NETLIST
-# tells the testbench that no RTL hierarchy is there to reach into.
+# flattened and renamed so that a sized shell can stand in for sre_top. The
+# bound checkers are left out, as their RTL modules are gone, and
+# SRE_GATE_NETLIST tells the testbench that no RTL hierarchy is left to reach.
 GATE_TB_OBJ   := $(GATE_BUILD)/tb/obj
 GATE_TB_BIN   := $(GATE_TB_OBJ)/Vtb_top
 GATE_FLAT     := $(GATE_BUILD)/tb/sre_top_netlist.v
@@ -85,7 +85,7 @@ $(GATE_FLAT): $(GATE_NETLIST)
 $(GATE_TB_BIN): $(GATE_FLAT) dv/gate/sre_top_gate.v dv/gate/gate_waivers.vlt $(TB_SV) $(TB_SVH) $(TB_C) $(GATE_MACROS)
 	@$(call need,$(VERILATOR))
 	@mkdir -p $(GATE_TB_OBJ)
-	$(VERILATOR) $(subst $(TB_OBJ),$(GATE_TB_OBJ),$(TB_FLAGS)) $(TB_SMALL_PARAMS) \
+	$(VERILATOR) $(TB_FLAGS) --Mdir $(GATE_TB_OBJ) $(TB_SMALL_PARAMS) \
 	  -DSRE_GATE_HEAVY_TABLES=$(GATE_TABLES) -DSRE_GATE_HEAVY_DEPTH=$(GATE_DEPTH) \
 	  -DSRE_GATE_LIGHT_COUNTERS=$(GATE_COUNTERS) -DSRE_GATE_NETLIST \
 	  dv/gate/gate_waivers.vlt $(TB_WAIVERS) $(GATE_FLAT) dv/gate/sre_top_gate.v $(GATE_MACROS) \

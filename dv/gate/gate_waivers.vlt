@@ -1,5 +1,5 @@
 // =============================================================================
-// gate_waivers.vlt : lint waivers of the synthesized netlist
+// gate_waivers.vlt : lint waivers of the netlist build
 // =============================================================================
 `verilator_config
 

@@ -73,11 +73,12 @@ module sre_top #(
   // Size check
   // ---------------------------------------------------------------------------
   initial begin
-    if (HEAVY_TABLES != `SRE_GATE_HEAVY_TABLES || HEAVY_DEPTH != `SRE_GATE_HEAVY_DEPTH
+    if (HEAVY_TABLES != `SRE_GATE_HEAVY_TABLES || HEAVY_DEPTH !=
+        `SRE_GATE_HEAVY_DEPTH
         || LIGHT_COUNTERS != `SRE_GATE_LIGHT_COUNTERS) begin
-      $fatal(1, "netlist is %0d/%0d/%0d, testbench asks for %0d/%0d/%0d",
-             `SRE_GATE_HEAVY_TABLES, `SRE_GATE_HEAVY_DEPTH, `SRE_GATE_LIGHT_COUNTERS,
-             HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+      $fatal(1, "netlist is %0d/%0d/%0d, testbench asks for %0d/%0d/%0d", `SRE_GATE_HEAVY_TABLES,
+             `SRE_GATE_HEAVY_DEPTH, `SRE_GATE_LIGHT_COUNTERS, HEAVY_TABLES, HEAVY_DEPTH,
+             LIGHT_COUNTERS);
     end
   end
 

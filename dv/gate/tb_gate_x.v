@@ -108,11 +108,11 @@ module tb_gate_x;
   // ---------------------------------------------------------------------------
   localparam OUTPUTS = 15;
 
-  integer         cycle;
-  integer         failures;
-  integer         index;
-  integer         unknown_count [0:OUTPUTS-1];
-  reg     [8*20-1:0] output_name   [0:OUTPUTS-1];
+  integer            cycle;
+  integer            failures;
+  integer            index;
+  integer            unknown_count[0:OUTPUTS-1];
+  reg     [8*20-1:0] output_name  [0:OUTPUTS-1];
 
   // A one-bit output is passed with a zero above it. The first cycle of each
   // unknown output is printed, and the rest only counted.
