@@ -11,9 +11,11 @@ ROOT_DIR := $(abspath $(SYN_DIR)/..)
 # PNR_UNIT names the module that the layout takes through the flow, at the
 # sizes below. Without it the flow synthesizes sre_top at the default sizes.
 # At these sizes every heavy and light RAM is still above the flop limit, so
-# the fakeregfile_128x64 tiles stay in the layout as macros.
+# the fakeregfile_128x64 tiles stay in the layout as macros. Two sub-tables
+# keep the heavy and hash units near 20k cells. At four, sre_heavy was 41.6k
+# cells and went past 19 GB in detailed routing.
 PNR_UNIT           ?=
-PNR_HEAVY_TABLES   := 4
+PNR_HEAVY_TABLES   := 2
 PNR_HEAVY_DEPTH    := 128
 PNR_LIGHT_COUNTERS := 1024
 
