@@ -786,8 +786,9 @@ Bits     Name            Description
 ---------------
 
 Each cause sets its bit in IRQ_STATUS, which is cleared by writing 1. ``irq`` is
-high while any bit of IRQ_PENDING is set. A cause raised in the cycle of a
-clearing write stays set. The causes are listed in the following table.
+registered and follows IRQ_PENDING one cycle later. It rises in the cycle after
+any bit of IRQ_PENDING is set and falls in the cycle after the last one is
+cleared. A cause raised in the cycle of a clearing write stays set. The causes are listed in the following table.
 
 =====  ==================  ===========================================================
 Bit    Cause               Raised when
@@ -827,8 +828,10 @@ n    Counter             Counts
 
 ``rst_n`` is the reset of the whole block and of all five bus interfaces. The
 interconnect and the memory behind ``m_axi`` must be reset with the block, so
-no burst survives a reset on either side. No port accepts a transfer while
-``rst_n`` is low. After reset every register holds its reset value, every
+no burst survives a reset on either side. No port accepts or offers a
+transfer while ``rst_n`` is low. Every ready and every valid output is gated
+with ``rst_n``, so each is low from the first cycle of a reset, although the
+flops behind them are cleared only at its first clock edge. After reset every register holds its reset value, every
 counter is zero, the interrupt is low, and initialization (section 9.1) starts
 in the first cycle with ``rst_n`` high.
 

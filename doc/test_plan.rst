@@ -197,8 +197,10 @@ c_reset_queries               Reset with a query unanswered                     
 c_reset_export                Reset with a burst's data partly written          reset_mid_traffic
 ============================  ================================================  ===========================
 
-The bound checkers carry more cover properties, which the coverage summary
-reports for information.
+The bound checkers carry more cover properties, which guard their
+assertions (an eviction under the sum check, a forwarded operand, a full
+FIFO). ``make coverage`` fails when any of them was never hit by the tests of
+``make test``.
 
 4. Formal Proofs
 ================

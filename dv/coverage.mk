@@ -341,7 +341,7 @@ END {
   cover_count = 0
   for (cover in cover_hits) covers[++cover_count] = cover
   sort_list(covers, cover_count)
-  print "Other cover properties, for information:" > summary
+  print "Cover properties of the bound checkers:" > summary
   printf "  %-28s %-40s %9s %10s\n", "Cover", "File", "Instances", "Hits" > summary
   never = 0
   for (i = 1; i <= cover_count; i++) {
@@ -361,6 +361,7 @@ END {
   branch_ok = all_total["branch"] > 0 && 100 * all_hit["branch"] >= threshold * all_total["branch"]
   if (cover_count == 0) complain("the coverage data holds no cover property")
   if (plan_missed > 0) complain("cover points of the test plan not hit: " plan_missed)
+  if (never > 0) complain("cover properties of the bound checkers never hit: " never)
   if (!line_ok || !branch_ok || failures != "") failed = 1
   printf "Result: %s (line %.1f%%, branch %.1f%%, threshold %d%% each, %d of %d cover points hit)\n", \
     failed ? "FAIL" : "PASS", pct(all_hit["line"], all_total["line"]), \

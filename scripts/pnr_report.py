@@ -74,7 +74,7 @@ def layout_check(work):
                         rf"area {number}\s*$", path, "cell line")[-1]
     die = match_lines(text, rf"^die {number} x {number} core {number} x {number}\s*$",
                       path, "die line")[-1]
-    # only a unit with rst_n and a ready port has these lines
+    # only a unit with rst_n and a gated ready or valid port has these lines
     reset = {}
     for corner, rest in re.findall(r"^reset_to_ready (\S+)\s+(.*)$", text, re.MULTILINE):
         if rest.strip() == "unconstrained":
@@ -87,11 +87,17 @@ def layout_check(work):
     return corners, [int(value) for value in nets], cells, die, reset
 
 
-def final_report(work):
+def final_report(work, reset_ready):
     read(work / "logs" / PLATFORM_PATH / "6_report.log")
     drc = route_drc(work)
     corners, (signal_nets, routed_nets), cells, die, reset = layout_check(work)
 
+    # a unit whose ports are not gated with rst_n has no such path to time
+    if reset_ready:
+        for corner in CORNERS:
+            reset.setdefault(corner, None)
+    else:
+        reset = {corner: timing for corner, timing in reset.items() if timing is not None}
     failures = [f"rst_n to ready not timed at {corner}"
                 for corner, timing in reset.items() if timing is None]
     if routed_nets != signal_nets:
@@ -131,6 +137,8 @@ def main():
                         help="largest synthesized cell count to lay out")
     parser.add_argument("--macros", type=int, default=0,
                         help="tile count that the sizes give")
+    parser.add_argument("--reset-ready", action="store_true",
+                        help="the unit passes rst_n to a ready port")
     args = parser.parse_args()
 
     try:
@@ -146,7 +154,7 @@ def main():
                       f"{args.max_cells} that one layout run can route", file=sys.stderr)
                 return 1
             return 0
-        return 0 if final_report(args.work) else 1
+        return 0 if final_report(args.work, args.reset_ready) else 1
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1

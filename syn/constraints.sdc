@@ -42,11 +42,12 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # paths are cut. In layout (1) the reset tree is buffered at placement and
 # rst_n is timed like any other input.
 #
-# s_axis_rec_tready, s_axis_qry_tready and the three AXI4-Lite readies pass
+# Every ready and valid output (the stream readies, the AXI4-Lite readies and
+# valids, m_axis_rsp_tvalid and the AXI4 master's valids and bready) passes
 # rst_n through one gate. The path is budgeted by the port delays above: 520 ps
-# before the clock edge at rst_n and 520 ps after the gate at the ready port
-# leave 1564 ps of the 2604 ps period for the gate and the reset buffering
-# ahead of it.
+# before the clock edge at rst_n and 520 ps after the gate at the port leave
+# 1564 ps of the 2604 ps period for the gate and the reset buffering ahead of
+# it.
 set reset_port [get_ports -quiet rst_n]
 set reset_timed [expr {[info exists ::env(SRE_RESET_TIMED)] && $::env(SRE_RESET_TIMED) eq "1"}]
 

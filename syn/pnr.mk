@@ -30,6 +30,9 @@ pnr_tiles_sre_light := $(shell echo $$(( 2 * 2 * \
 pnr_tiles_sre_top   := $(shell echo $$(( $(pnr_tiles_sre_heavy) + $(pnr_tiles_sre_light) )))
 pnr_tiles            = $(or $(pnr_tiles_$(1)),0)
 
+# units that pass rst_n through one gate to a ready port
+PNR_RESET_READY := sre_ingress sre_csr sre_top
+
 pnr_flow       = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(PNR_BUILD)/$(1) \
                  PNR_UNIT=$(1) NUM_CORES=$(PNR_THREADS)
@@ -49,8 +52,9 @@ define pnr_unit
 	   python3 $(PNR_REPORT) --synth --max-cells $(PNR_MAX_CELLS) \
 	     --macros $(call pnr_tiles,$(1)) $(PNR_BUILD)/$(1) || exit 1; \
 	   $(call pnr_flow,$(1)) finish >> $(PNR_BUILD)/$(1)/flow.log 2>&1 \
-	     || tail -20 $(PNR_BUILD)/$(1)/flow.log >&2; \
-	   python3 $(PNR_REPORT) $(PNR_BUILD)/$(1) > $(PNR_BUILD)/$(1)/summary.txt \
+	     || { tail -20 $(PNR_BUILD)/$(1)/flow.log >&2; exit 1; }; \
+	   python3 $(PNR_REPORT) $(if $(filter $(1),$(PNR_RESET_READY)),--reset-ready) \
+	     $(PNR_BUILD)/$(1) > $(PNR_BUILD)/$(1)/summary.txt \
 	     || { cat $(PNR_BUILD)/$(1)/summary.txt; exit 1; }; \
 	   cat $(PNR_BUILD)/$(1)/summary.txt \
 	 ) || echo "$(1)" >> $(PNR_BUILD)/failed.txt

@@ -19,11 +19,12 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
-# Reset to readies
+# Reset to gated ready and valid ports
 # -----------------------------------------------------------------------------
 set reset_port [get_ports -quiet rst_n]
 set ready_ports [get_ports -quiet {s_axis_rec_tready s_axis_qry_tready s_axil_awready
-  s_axil_wready s_axil_arready}]
+  s_axil_wready s_axil_arready s_axil_bvalid s_axil_rvalid m_axis_rsp_tvalid m_axi_awvalid
+  m_axi_wvalid m_axi_bready}]
 if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
   foreach corner $::env(CORNERS) {
     set path [lindex [find_timing_paths -from $reset_port -to $ready_ports \

@@ -46,3 +46,5 @@ synth:
 	  grep -i '^error' $(SYNTH_BUILD)/sta.log >&2; exit 1; \
 	fi
 	@cat $(SYNTH_BUILD)/timing_summary.txt
+	@grep -q '^Failing endpoints  0$$' $(SYNTH_BUILD)/timing_summary.txt \
+	  || { echo "error: setup paths fail the 2.604 ns clock" >&2; exit 1; }

@@ -3,7 +3,10 @@
 // =============================================================================
 
 module sre_top_checker #(
-    parameter int RSP_LATENCY = 16
+    parameter int HEAVY_TABLES   = 4,
+    parameter int HEAVY_DEPTH    = 2048,
+    parameter int LIGHT_COUNTERS = 65536,
+    parameter int RSP_LATENCY    = 16
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -24,7 +27,11 @@ module sre_top_checker #(
     input logic         s_axil_wready,
     input logic [  1:0] s_axil_bresp,
     input logic         s_axil_bvalid,
-    input logic         s_axil_bready
+    input logic         s_axil_bready,
+    input logic         s_axil_rvalid,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_bready
 );
 
   localparam int CREDITS = 4;
@@ -175,6 +182,21 @@ module sre_top_checker #(
   end
 
   initial reset_state();
+
+  // ---------------------------------------------------------------------------
+  // Supported sizes
+  // ---------------------------------------------------------------------------
+  function automatic bit power_of_two(int value);
+    return value > 0 && (value & (value - 1)) == 0;
+  endfunction
+
+  initial begin
+    if (!((HEAVY_TABLES == 2 || HEAVY_TABLES == 4) && power_of_two(HEAVY_DEPTH) &&
+          HEAVY_DEPTH >= 4 && HEAVY_DEPTH <= 2048 && power_of_two(LIGHT_COUNTERS) &&
+          LIGHT_COUNTERS >= 64 && LIGHT_COUNTERS <= 65536 && LIGHT_COUNTERS >= 8 * HEAVY_DEPTH))
+      $fatal(1, "sre_top: unsupported sizes %0d/%0d/%0d", HEAVY_TABLES, HEAVY_DEPTH,
+             LIGHT_COUNTERS);
+  end
 
   // records accepted before the query at the head, in acceptance order
   task automatic take_records(output logic [383:0] records[$]);
@@ -359,6 +381,12 @@ module sre_top_checker #(
   else $error("sre_top: query %h for key %h estimated %0d, at least %0d counted", failed_tag,
               failed_key, failed_estimate, failed_ghost);
 
+  a_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !m_axis_rsp_tvalid && !s_axil_bvalid && !s_axil_rvalid && !m_axi_awvalid && !m_axi_wvalid
+      && !m_axi_bready)
+  else $error("sre_top: a valid or ready output is high while rst_n is low");
+
   final begin
     $display("sre_top_checker: %0d responses in order, %0d bounded by ghost counts, %0d nonzero",
              responses, bounded, bounded_nonzero);
@@ -370,12 +398,21 @@ module sre_top_checker #(
   c_rsp_tracked :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_hs && tracking && rsp_found);
 
+  c_reset_under_valid :
+  cover property (@(posedge clk) rst_n ##1 !rst_n && $past(
+      m_axis_rsp_tvalid || s_axil_bvalid || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid
+  ));
+
   c_rsp_credits_full :
   cover property (@(posedge clk) disable iff (!rst_n) queries_q.size() == CREDITS);
 
 endmodule
 
-bind sre_top sre_top_checker u_sre_top_checker (
+bind sre_top sre_top_checker #(
+    .HEAVY_TABLES  (HEAVY_TABLES),
+    .HEAVY_DEPTH   (HEAVY_DEPTH),
+    .LIGHT_COUNTERS(LIGHT_COUNTERS)
+) u_sre_top_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .s_axis_rec_tvalid(s_axis_rec_tvalid),
@@ -395,5 +432,9 @@ bind sre_top sre_top_checker u_sre_top_checker (
     .s_axil_wready    (s_axil_wready),
     .s_axil_bresp     (s_axil_bresp),
     .s_axil_bvalid    (s_axil_bvalid),
-    .s_axil_bready    (s_axil_bready)
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_bready     (m_axi_bready)
 );

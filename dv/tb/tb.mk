@@ -40,7 +40,7 @@ include dv/tb/tests_small.mk
 
 # tests that fail on the current design, listed in the README as known issues;
 # test-top runs every test, and make test and test-top-ci leave these out
-TB_KNOWN_FAIL   ?=
+TB_KNOWN_FAIL   :=
 
 TB_CI_TESTS     := $(filter-out $(TB_KNOWN_FAIL),$(TB_TESTS) $(TB_SMALL_TESTS))
 

@@ -94,6 +94,7 @@ module tb_top #(
 
   initial ctl.preload_valid = 1'b0;
 
+`ifndef SRE_GATE_NETLIST
   // the bound heavy checker mirrors every bucket write at the RAM ports, so
   // it takes the preloaded word as well
   always @(negedge clk)
@@ -115,6 +116,10 @@ module tb_top #(
       end
     end
   end
+`else
+  always @(negedge clk)
+    if (ctl.preload_valid) $fatal(1, "the bucket back door needs the RTL hierarchy");
+`endif
 
   // ---------------------------------------------------------------------------
   // Cover points

@@ -1069,8 +1069,10 @@ module tb_sre_heavy #(
       test_saturate();
     end else if (test_name == "packet_saturate") begin
       test_packet_saturate();
-    end else begin
+    end else if (test_name == "random") begin
       test_random(target_ops);
+    end else begin
+      $fatal(1, "tb_sre_heavy: unknown test %s", test_name);
     end
 
     idle(DRAIN);
