@@ -233,14 +233,18 @@ are listed in the following table.
        could be counted once or twice.
      - Serious
      - They count as one request.
-     - No directed test.
+     - Test ``swap_timer_same_cycle``, with the other bank exporting (counted
+       once, one commit after the completion response) and with it free (one
+       commit two cycles later, not counted).
    * - CR-6
      - A swap command carried out in the commit cycle of a timer swap could be
        absorbed, or start the next swap.
      - Serious
      - A request in the cycle after the starting request is absorbed, and one
        in the commit cycle belongs to the new epoch and waits.
-     - No directed test.
+     - Test ``swap_commit_cycle``. A command carried out in the cycle after
+       a timer request is absorbed, and one carried out in the commit cycle
+       is counted once and commits once after the export.
    * - CR-7
      - A swap command during initialization was both held without a trace and
        counted as deferred, in two sections.

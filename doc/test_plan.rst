@@ -105,6 +105,13 @@ epoch_min_length            Timer epochs at and below the minimum epoch length
 epoch_length                Timer epochs of 8,600, 9,001 and 12,345 cycles last exactly their
                             length from commit to commit, measured at ``irq``. Epochs of
                             4,000, 2 and 1 cycles wait for the export and are counted once
+swap_timer_same_cycle       A swap command carried out in the cycle of a timer request, with
+                            the other bank exporting and free. It is one request, counted
+                            only when it waits, and each commit is placed exactly from the
+                            CLOSED read timing
+swap_commit_cycle           A swap command carried out in the cycle after a timer request is
+                            absorbed, and one carried out in its commit cycle waits, is
+                            counted once and commits once after the export
 axil_write_order            Writes with address first, data first (1 to 20 cycles apart) or
                             together, to every kind of register, with the response three
                             cycles after the later handshake and the value read back

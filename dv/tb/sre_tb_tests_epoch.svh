@@ -1069,26 +1069,508 @@ class sre_tb_tests_epoch extends sre_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Swap commands placed on timer requests
+  // ---------------------------------------------------------------------------
+  // Every event is placed from the register access timing alone. A swap
+  // command taken in cycle h is carried out in h + 2, so with the other bank
+  // free it commits in h + 4. A read of CLOSED_EPOCH due in a commit cycle c
+  // or in the 16 cycles after it answers in c + 18, so reads issued back to
+  // back give the exact cycle of every commit.
+  localparam int unsigned LONG_EPOCH = 9000;
+  localparam int unsigned SHORT_EPOCH = 4000;
+  localparam int unsigned QUIET_WINDOW = 12000;
+  localparam longint CLOSED_ANSWER = 18;
+  localparam longint CLOSED_DRAIN = 16;
+
+  local bit     completion_watch;
+  local longint completion_issued  [$];
+  local longint completion_answered[$];
+
+  // Follows every AXI4 write and notes the address and response cycles of
+  // each completion record. Responses come back in address order.
+  local task watch_completions();
+    virtual sre_tb_axi_if vif;
+    longint               addresses;
+    longint               responses;
+    longint               waiting_number[$];
+    longint               waiting_cycle [$];
+
+    vif       = env.mem.vif;
+    addresses = 0;
+    responses = 0;
+    while (completion_watch) begin
+      @(posedge env.ctl.clk);
+      if (vif.bvalid && vif.bready) begin
+        if (waiting_number.size() > 0 && waiting_number[0] == responses) begin
+          void'(waiting_number.pop_front());
+          completion_issued.push_back(waiting_cycle.pop_front());
+          completion_answered.push_back(env.ctl.cycle);
+        end
+        responses++;
+      end
+      if (vif.awvalid && vif.awready) begin
+        if (vif.awaddr >= env.comp_base && vif.awaddr < env.comp_base + 64 * env.ring_count) begin
+          waiting_number.push_back(addresses);
+          waiting_cycle.push_back(env.ctl.cycle);
+        end
+        addresses++;
+      end
+    end
+  endtask
+
+  // response cycle of the first completion record addressed after a cycle
+  local function longint completion_after(longint cycle);
+    foreach (completion_issued[i]) if (completion_issued[i] > cycle) return completion_answered[i];
+    return -1;
+  endfunction
+
+  // Holds the background service and waits until the register bus has been
+  // idle long enough that no access of it is still under way.
+  task take_bus();
+    virtual sre_tb_axil_if vif;
+    int unsigned           idle;
+
+    vif = env.csr.vif;
+    env.hold_service = 1'b1;
+    idle = 0;
+    while (idle < 100) begin
+      @(posedge env.ctl.clk);
+      if (vif.awvalid || vif.wvalid || vif.arvalid || vif.bvalid || vif.rvalid) idle = 0;
+      else idle++;
+    end
+  endtask
+
+  // returns in the cycle before the given one, so that an access offered now
+  // is taken in it
+  task wait_before(longint cycle);
+    while (env.ctl.cycle + 1 < cycle) @(posedge env.ctl.clk);
+  endtask
+
+  // swap command with address and data taken together in a given cycle
+  task command_at(longint handshake, string label);
+    sre_tb_axil_timing_t timing;
+
+    wait_before(handshake);
+    env.csr.write_plan(reg_ctrl, env.ctrl_enables() | ctrl_swap, axil_plan(), timing);
+    if (timing.aw != handshake || timing.w != handshake)
+      env.fail($sformatf(
+               "%s: swap command taken in cycles %0d (address) and %0d (data), aimed at %0d",
+               label,
+               timing.aw,
+               timing.w,
+               handshake
+               ));
+    if (timing.response_valid != handshake + 3)
+      env.fail($sformatf(
+               "%s: swap command taken in cycle %0d answered in cycle %0d",
+               label,
+               handshake,
+               timing.response_valid
+               ));
+    if (timing.resp != 2'b00)
+      env.fail($sformatf("%s: swap command answered %0d", label, timing.resp));
+  endtask
+
+  // Reads CLOSED_EPOCH back to back until one read is held by a commit later
+  // than the given cycle. Returns that commit's cycle, or -1 after limit
+  // cycles, and checks the closed epoch number that the read returns.
+  task watch_commit(longint after, int unsigned limit, int unsigned closed, string label,
+                    output longint commit);
+    sre_tb_axil_timing_t timing;
+    longint              deadline;
+    longint              held;
+
+    deadline = env.ctl.cycle + longint'(limit);
+    commit   = -1;
+    while (commit < 0 && env.ctl.cycle < deadline) begin
+      env.csr.read_plan(reg_closed_epoch, axil_plan(), timing);
+      if (timing.resp != 2'b00)
+        env.fail($sformatf("%s: CLOSED_EPOCH answered %0d", label, timing.resp));
+      if (timing.response_valid == timing.ar + 2) continue;
+      held = timing.response_valid - CLOSED_ANSWER;
+      if (timing.ar + 1 < held || timing.ar + 1 > held + CLOSED_DRAIN)
+        env.fail($sformatf(
+                 "%s: CLOSED_EPOCH taken in cycle %0d answered in cycle %0d",
+                 label,
+                 timing.ar,
+                 timing.response_valid
+                 ));
+      if (held <= after) continue;
+      commit = held;
+      if (timing.data != closed)
+        env.fail($sformatf(
+                 "%s: CLOSED_EPOCH %0d after the commit in cycle %0d, expected %0d",
+                 label,
+                 timing.data,
+                 commit,
+                 closed
+                 ));
+    end
+    if (commit < 0)
+      env.fail($sformatf("%s: no commit after cycle %0d within %0d cycles", label, after, limit));
+  endtask
+
+  task expect_status(bit pending, bit busy, string label);
+    int unsigned value;
+    env.csr.read_ok(reg_status, value);
+    if (((value & status_pending) != 0) != pending)
+      env.fail($sformatf(
+               "%s: STATUS.pending %0d, expected %0d", label, (value & status_pending) != 0, pending
+               ));
+    if (((value & status_busy) != 0) != busy)
+      env.fail($sformatf(
+               "%s: STATUS.busy %0d, expected %0d", label, (value & status_busy) != 0, busy));
+  endtask
+
+  task expect_deferred(string label);
+    longint unsigned value;
+    env.read_counter(CNT_DEFERRED, value);
+    if (value != (64'(env.deferred_expected) & MASK48))
+      env.fail($sformatf(
+               "%s: DEFERRED_SWAPS reads %0d, expected %0d", label, value, env.deferred_expected));
+  endtask
+
+  task expect_epoch(int unsigned number, string label);
+    int unsigned value;
+    env.csr.read_ok(reg_epoch, value);
+    if (value != number)
+      env.fail($sformatf("%s: EPOCH reads %0d, expected %0d", label, value, number));
+  endtask
+
+  // Arms an epoch length, waits until the other bank is free and swaps by
+  // command. The commit must fall four cycles after the handshake.
+  task open_timed_epoch(int unsigned length, string label, output longint commit);
+    longint      handshake;
+    int unsigned closed;
+
+    csr_shadow_write(reg_cfg_epoch_len, length);
+    env.arm_write();
+    env.wait_exports();
+    env.wait_cycles(200);
+    closed = env.sb.epoch;
+    take_bus();
+    handshake = env.ctl.cycle + 20;
+    fork
+      command_at(handshake, label);
+      begin
+        wait_before(handshake - 8);
+        watch_commit(handshake, 400, closed, label, commit);
+      end
+    join
+    env.hold_service = 1'b0;
+    if (commit != handshake + 4)
+      env.fail($sformatf(
+               "%s: swap command taken in cycle %0d committed in cycle %0d, expected %0d",
+               label,
+               handshake,
+               commit,
+               handshake + 4
+               ));
+    env.wait_epoch(closed + 1, 20000);
+    if (env.sb.active.epoch_length != length)
+      env.fail($sformatf(
+               "%s: epoch %0d opened with length %0d, %0d was armed",
+               label,
+               env.sb.epoch,
+               env.sb.active.epoch_length,
+               length
+               ));
+  endtask
+
+  // A second request kept back would commit once the bank of the last commit
+  // is free. Nothing may commit in a window that holds the end of that export.
+  task expect_no_further_swap(longint last_commit, string label);
+    int unsigned placed;
+    int unsigned number;
+    longint      answered;
+
+    placed = env.commits_placed;
+    number = env.sb.epoch;
+    env.wait_cycles(QUIET_WINDOW);
+    answered = completion_after(last_commit);
+    if (answered < 0)
+      env.fail($sformatf(
+               "%s: the export of the epoch closed in cycle %0d did not end within %0d cycles",
+               label,
+               last_commit,
+               QUIET_WINDOW
+               ));
+    if (env.commits_placed != placed)
+      env.fail($sformatf(
+               "%s: %0d more commits within %0d cycles after the last expected one",
+               label,
+               env.commits_placed - placed,
+               QUIET_WINDOW
+               ));
+    expect_epoch(number, label);
+    expect_status(1'b0, 1'b0, label);
+    expect_deferred(label);
+  endtask
+
+  local task timed_setup(string name);
+    env.require_default_size(name);
+    set_rates(30, 15, 90);
+    env.sink.stall_permille = 0;
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(1500, 80, 15);
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent  = 100;
+    env.mem.b_delay_min      = 0;
+    env.mem.b_delay_max      = 99;
+    env.start_lazy();
+    start_feeding(2000, 60);
+    completion_issued.delete();
+    completion_answered.delete();
+    completion_watch = 1'b1;
+    fork
+      watch_completions();
+    join_none
+  endtask
+
+  local task timed_finish(int unsigned min_exports, string name);
+    stop_feeding();
+    env.finish_lazy(min_exports, 300, name);
+    completion_watch = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // swap_timer_same_cycle
+  // ---------------------------------------------------------------------------
+  // A swap command carried out in the cycle of a timer request counts as one
+  // request. With the other bank still exporting, the request waits, is
+  // counted once and commits once after the export. A long timer epoch
+  // opened by command first confirms that the timer commits exactly one
+  // length after its start, and a short one then requests while the export
+  // runs. With the bank free, the pair commits two cycles later, uncounted.
+  task swap_timer_same_cycle();
+    longint      start;
+    longint      timer_commit;
+    longint      request;
+    longint      seen;
+    longint      answered;
+    int unsigned number;
+    string       label;
+
+    timed_setup("swap_timer_same_cycle");
+
+    // other bank exporting
+    label = "swap_timer_same_cycle, bank busy";
+    open_timed_epoch(LONG_EPOCH, label, start);
+    number = env.sb.epoch;
+    env.wait_cycles(1000);
+    csr_shadow_write(reg_cfg_epoch_len, SHORT_EPOCH);
+    env.arm_write();
+    timer_commit = start + longint'(LONG_EPOCH);
+    wait_before(timer_commit - 400);
+    take_bus();
+    wait_before(timer_commit - 40);
+    watch_commit(timer_commit - 40, 400, number, label, seen);
+    env.hold_service = 1'b0;
+    if (seen != timer_commit)
+      env.fail($sformatf(
+               "%s: timer commit in cycle %0d, one length of %0d after cycle %0d is %0d",
+               label,
+               seen,
+               LONG_EPOCH,
+               start,
+               timer_commit
+               ));
+    env.wait_epoch(number + 1, 20000);
+    number = env.sb.epoch;
+    if (env.sb.active.epoch_length != SHORT_EPOCH)
+      env.fail($sformatf(
+               "%s: epoch %0d opened with length %0d", label, number, env.sb.active.epoch_length));
+
+    env.wait_cycles(500);
+    csr_shadow_write(reg_cfg_epoch_len, 0);
+    env.arm_write();
+    expect_deferred(label);
+    request = timer_commit + longint'(SHORT_EPOCH) - 2;
+    wait_before(request - 400);
+    take_bus();
+    command_at(request - 2, label);
+    env.wait_cycles(8);
+    env.deferred_expected++;
+    expect_status(1'b1, 1'b1, label);
+    expect_deferred(label);
+    watch_commit(request, 20000, number, label, seen);
+    env.hold_service = 1'b0;
+    answered = completion_after(timer_commit);
+    $display(
+        "[%0d] %s: timer commit in cycle %0d, timer request and command in cycle %0d, completion response of the old bank in cycle %0d, commit in cycle %0d",
+        env.ctl.cycle, label, timer_commit, request, answered, seen);
+    if (answered < 0 || answered <= request)
+      env.fail($sformatf(
+               "%s: the old bank's completion record was answered in cycle %0d, not after the request in cycle %0d",
+               label,
+               answered,
+               request
+               ));
+    if (seen >= 0 && seen <= answered)
+      env.fail($sformatf(
+               "%s: waiting swap committed in cycle %0d, before the completion response in cycle %0d",
+               label,
+               seen,
+               answered
+               ));
+    env.wait_epoch(number + 1, 20000);
+    expect_no_further_swap(seen, label);
+
+    // other bank free
+    label = "swap_timer_same_cycle, bank free";
+    open_timed_epoch(LONG_EPOCH, label, start);
+    number = env.sb.epoch;
+    env.wait_cycles(1000);
+    csr_shadow_write(reg_cfg_epoch_len, 0);
+    env.arm_write();
+    expect_deferred(label);
+    request = start + longint'(LONG_EPOCH) - 2;
+    wait_before(request - 400);
+    take_bus();
+    fork
+      command_at(request - 2, label);
+      begin
+        wait_before(request - 40);
+        watch_commit(request - 40, 400, number, label, seen);
+      end
+    join
+    expect_status(1'b0, 1'b1, label);
+    expect_deferred(label);
+    env.hold_service = 1'b0;
+    answered = completion_after(start);
+    $display(
+        "[%0d] %s: timer request and command in cycle %0d, completion response of the old bank in cycle %0d, commit in cycle %0d",
+        env.ctl.cycle, label, request, answered, seen);
+    if (answered < 0 || answered >= request)
+      env.fail($sformatf(
+               "%s: the old bank's completion record was answered in cycle %0d, not before the request in cycle %0d",
+               label,
+               answered,
+               request
+               ));
+    if (seen != request + 2)
+      env.fail($sformatf(
+               "%s: request in cycle %0d committed in cycle %0d, expected %0d",
+               label,
+               request,
+               seen,
+               request + 2
+               ));
+    env.wait_epoch(number + 1, 20000);
+    expect_no_further_swap(seen, label);
+
+    timed_finish(5, "swap_timer_same_cycle");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // swap_commit_cycle
+  // ---------------------------------------------------------------------------
+  // A timer request finds the other bank free and commits two cycles later.
+  // A swap command carried out in the cycle after the request is absorbed.
+  // One carried out in the commit cycle belongs to the new epoch, whose old
+  // bank is then exporting, so it waits, is counted once and commits once
+  // after that export.
+  task swap_commit_cycle();
+    longint      start;
+    longint      request;
+    longint      timer_commit;
+    longint      seen;
+    longint      last;
+    longint      answered;
+    int unsigned number;
+    string       label;
+
+    timed_setup("swap_commit_cycle");
+
+    for (int offset = 1; offset <= 2; offset++) begin
+      label = offset == 1 ? "swap_commit_cycle, command in the cycle after the timer request" :
+          "swap_commit_cycle, command in the commit cycle";
+      open_timed_epoch(LONG_EPOCH, label, start);
+      number = env.sb.epoch;
+      env.wait_cycles(1000);
+      csr_shadow_write(reg_cfg_epoch_len, 0);
+      env.arm_write();
+      expect_deferred(label);
+      request      = start + longint'(LONG_EPOCH) - 2;
+      timer_commit = request + 2;
+      wait_before(request - 400);
+      take_bus();
+      fork
+        command_at(request + longint'(offset) - 2, label);
+        begin
+          wait_before(request - 40);
+          watch_commit(request - 40, 400, number, label, seen);
+        end
+      join
+      if (seen != timer_commit)
+        env.fail($sformatf(
+                 "%s: timer commit in cycle %0d, one length of %0d after cycle %0d is %0d",
+                 label,
+                 seen,
+                 LONG_EPOCH,
+                 start,
+                 timer_commit
+                 ));
+      $display(
+          "[%0d] %s: timer request in cycle %0d, command carried out in cycle %0d, timer commit in cycle %0d",
+          env.ctl.cycle, label, request, request + longint'(offset), seen);
+      if (offset == 2) env.deferred_expected++;
+      expect_status(offset == 2, 1'b1, label);
+      expect_deferred(label);
+      env.hold_service = 1'b0;
+      env.wait_epoch(number + 1, 20000);
+      last = timer_commit;
+
+      // a command in the commit cycle waits for the export of the epoch just closed
+      if (offset == 2) begin
+        take_bus();
+        expect_epoch(number + 1, label);
+        expect_status(1'b1, 1'b1, label);
+        watch_commit(timer_commit, 20000, number + 1, label, seen);
+        env.hold_service = 1'b0;
+        answered = completion_after(timer_commit);
+        $display(
+            "[%0d] %s: completion response of the old bank in cycle %0d, commit of the waiting swap in cycle %0d",
+            env.ctl.cycle, label, answered, seen);
+        if (answered < 0 || seen <= answered)
+          env.fail($sformatf(
+                   "%s: waiting swap committed in cycle %0d, the old bank's completion record answered in cycle %0d",
+                   label,
+                   seen,
+                   answered
+                   ));
+        env.wait_epoch(number + 2, 20000);
+        last = seen;
+      end
+      expect_no_further_swap(last, label);
+    end
+
+    timed_finish(5, "swap_commit_cycle");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual function bit has(string name);
     return name inside {"qry_saturated", "rec_idle_rate", "rsp_stall", "query_evict",
                         "swap_in_flight", "cfg_rewrite", "cfg_commit_race", "export_disabled",
-                        "epoch_length"};
+                        "epoch_length", "swap_timer_same_cycle", "swap_commit_cycle"};
   endfunction
 
   virtual task run(string name);
     case (name)
-      "qry_saturated":   qry_saturated();
-      "rec_idle_rate":   rec_idle_rate();
-      "rsp_stall":       rsp_stall();
-      "query_evict":     query_evict();
-      "swap_in_flight":  swap_in_flight();
-      "cfg_rewrite":     cfg_rewrite();
-      "cfg_commit_race": cfg_commit_race();
-      "export_disabled": export_disabled();
-      "epoch_length":    epoch_length();
-      default:           $fatal(1, "unknown test %s", name);
+      "qry_saturated":         qry_saturated();
+      "rec_idle_rate":         rec_idle_rate();
+      "rsp_stall":             rsp_stall();
+      "query_evict":           query_evict();
+      "swap_in_flight":        swap_in_flight();
+      "cfg_rewrite":           cfg_rewrite();
+      "cfg_commit_race":       cfg_commit_race();
+      "export_disabled":       export_disabled();
+      "epoch_length":          epoch_length();
+      "swap_timer_same_cycle": swap_timer_same_cycle();
+      "swap_commit_cycle":     swap_commit_cycle();
+      default:                 $fatal(1, "unknown test %s", name);
     endcase
   endtask
 endclass
