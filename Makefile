@@ -26,6 +26,7 @@ COMMON_SOURCES := $(filter rtl/common/%,$(RTL_SOURCES))
 SIM_MODELS     := $(call list_files,$(SIM_MODELS_F))
 
 COMMON_CHECKERS := dv/checkers/sre_fifo_checker.sv \
+                   dv/checkers/sre_fifo_ram_checker.sv \
                    dv/checkers/sre_skid_buffer_checker.sv \
                    dv/checkers/sre_ram_1r1w_checker.sv \
                    dv/checkers/sre_binds_common.sv
@@ -36,7 +37,7 @@ COMMON_CHECKERS := dv/checkers/sre_fifo_checker.sv \
 # Each entry is a top module followed by its parameter overrides, separated by
 # colons. A top under rtl/common is read with the shared modules only, and any
 # other top with the whole of rtl/sre.f.
-DESIGNS ?= sre_top \
+DESIGNS := sre_top \
            sre_top:HEAVY_TABLES=4:HEAVY_DEPTH=128:LIGHT_COUNTERS=1024 \
            sre_top:HEAVY_TABLES=2:HEAVY_DEPTH=4:LIGHT_COUNTERS=64
 
@@ -53,7 +54,7 @@ design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_S
 # NAME_DEPS lists included files that only trigger a rebuild, NAME_VFLAGS adds
 # Verilator options and NAME_ARGS adds run-time arguments. The run passes only
 # when the simulation exits with status zero and prints a line that reads PASS.
-TESTS ?= common ingress epoch epoch_reduced export export_smallest export_reduced heavy heavy_saturate heavy_packet_saturate heavy_small
+TESTS := common ingress epoch epoch_reduced export export_smallest export_reduced heavy heavy_saturate heavy_packet_saturate heavy_small
 
 common_TOP     := tb_sre_common
 common_SOURCES := $(COMMON_SOURCES) \
@@ -85,13 +86,17 @@ epoch_reduced_SOURCES := $(epoch_SOURCES)
 epoch_reduced_VFLAGS  := $(epoch_VFLAGS) -GHEAVY_TABLES=2 -GHEAVY_DEPTH=128 -GLIGHT_COUNTERS=1024
 
 export_TOP     := tb_sre_export
-export_SOURCES := rtl/common/sre_fifo.v \
+export_SOURCES := rtl/common/sre_ram_1r1w.v \
+                  rtl/common/sre_fifo.v \
+                  rtl/common/sre_fifo_ram.v \
                   rtl/common/sre_skid_buffer.v \
                   rtl/core/sre_export_stream.v \
                   rtl/core/sre_export_writer.v \
                   rtl/core/sre_export.v \
+                  $(SIM_MODELS) \
                   $(COMMON_CHECKERS) \
                   dv/checkers/sre_export_checker.sv \
+                  dv/checkers/sre_export_stream_checker.sv \
                   dv/unit/export/tb_sre_export.sv
 
 # the export testbench again at the smallest size and at a reduced size
@@ -226,7 +231,7 @@ UNIT_RUNS = $(foreach test,$(TESTS),test-$(test)|$(call unit_binary,$(test))|$(B
 
 # The longest runs come first, because make -j starts prerequisites in the
 # order listed and the suite takes as long as its latest long run.
-TEST_LONGEST ?= test-top-accuracy_s08 test-top-accuracy_s10 test-top-accuracy_s12 \
+TEST_LONGEST := test-top-accuracy_s08 test-top-accuracy_s10 test-top-accuracy_s12 \
                 test-top-vplus_saturation_bytes test-heavy_saturate test-heavy_packet_saturate \
                 test-top-cfg_rewrite test-top-cfg_commit_race test-top-swap_in_flight \
                 test-top-random_100k
@@ -260,8 +265,8 @@ build-test-%: $$(call unit_binary,$$*)
 # -----------------------------------------------------------------------------
 # The table is drawn once by scripts/draw_mutants.py and committed before any
 # run. MUTANT_UNITS lists the units whose mutants run in CI.
-MUTANT_TABLE ?= dv/mutants/mutants.tsv
-MUTANT_UNITS ?= ingress hash heavy light query epoch export csr
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_UNITS := ingress hash heavy light query epoch export csr
 MUTANT_WORK  ?= $(BUILD)/mutants
 
 mutants-ci:

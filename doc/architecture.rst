@@ -36,9 +36,11 @@ sre_csr          AXI4-Lite slave, shadow configuration, control, status,
 The ingress merge queue has registered readies on both ports and holds a
 head entry and one spill entry, so it also serves as the record skid buffer.
 
-The shared pieces are sre_ram_1r1w, sre_fifo, sre_skid_buffer and the header
-sre_defs.vh. Every array above 4,096 bits is an sre_ram_1r1w, which tiles the
-fakeregfile_128x64 macro and has a read latency of two cycles.
+The shared pieces are sre_ram_1r1w, sre_fifo, sre_fifo_ram, sre_skid_buffer
+and the header sre_defs.vh. Every array above 4,096 bits is an sre_ram_1r1w,
+which tiles the fakeregfile_128x64 macro and has a read latency of two cycles.
+sre_fifo_ram is a first-word-fall-through FIFO over one, and holds the 16
+beats of 512 bits that each export stream buffers (eight tiles a stream).
 
 2. Pipeline
 ===========

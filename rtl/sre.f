@@ -6,6 +6,7 @@
 // shared modules
 rtl/common/sre_ram_1r1w.v
 rtl/common/sre_fifo.v
+rtl/common/sre_fifo_ram.v
 rtl/common/sre_skid_buffer.v
 
 // core units

@@ -27,7 +27,15 @@ pnr_tiles_sre_heavy := $(shell echo $$(( 2 * $(PNR_TABLES) * 4 * \
                          (($(PNR_DEPTH) + $(PNR_TILE_WORDS) - 1) / $(PNR_TILE_WORDS)) )))
 pnr_tiles_sre_light := $(shell echo $$(( 2 * 2 * \
                          (($(PNR_COUNTERS) / 8 + $(PNR_TILE_WORDS) - 1) / $(PNR_TILE_WORDS)) )))
-pnr_tiles_sre_top   := $(shell echo $$(( $(pnr_tiles_sre_heavy) + $(pnr_tiles_sre_light) )))
+# The export keeps a 16-beat buffer of 8 tiles for each stream of at least 16
+# beats: the heavy stream (T B / 2), the light words below the heavy depth
+# (B / 4 from B = 8) and the light words above it.
+pnr_export_low      := $(shell echo $$(( $(PNR_DEPTH) >= 8 ? $(PNR_DEPTH) / 4 : 0 )))
+pnr_tiles_sre_export := $(shell echo $$(( 8 * ( ($(PNR_TABLES) * $(PNR_DEPTH) / 2 >= 16) + \
+                          ($(pnr_export_low) >= 16) + \
+                          ($(PNR_COUNTERS) / 32 - $(pnr_export_low) >= 16) ) )))
+pnr_tiles_sre_top   := $(shell echo $$(( $(pnr_tiles_sre_heavy) + $(pnr_tiles_sre_light) + \
+                         $(pnr_tiles_sre_export) )))
 pnr_tiles            = $(or $(pnr_tiles_$(1)),0)
 
 # units that pass rst_n through one gate to a ready port

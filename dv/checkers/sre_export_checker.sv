@@ -98,7 +98,9 @@ module sre_export_checker #(
   else $error("sre_export: burst at %h length %0d crosses 4 KiB", awaddr, awlen);
 
   a_aw_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({awvalid, wvalid, bready}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {awvalid, wvalid, wlast, bready}
+  ))
   else $error("sre_export: unknown AXI control");
 
   // ---------------------------------------------------------------------------
@@ -113,6 +115,10 @@ module sre_export_checker #(
       {wdata, wstrb, wlast}
   ))
   else $error("sre_export: W payload changed while stalled");
+
+  a_wlast_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) wlast |-> wvalid)
+  else $error("sre_export: WLAST high without WVALID");
 
   a_w_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb)
@@ -524,11 +530,7 @@ bind sre_export sre_export_checker #(
     .bready(m_axi_bready),
     .comp_take(comp_take),
     .stream_push(stream_push),
-    .stream_room({
-      u_light_high_stream.even_ready && u_light_high_stream.odd_ready,
-      u_light_low_stream.even_ready && u_light_low_stream.odd_ready,
-      u_heavy_stream.even_ready && u_heavy_stream.odd_ready
-    }),
+    .stream_room({u_light_high_stream.room, u_light_low_stream.room, u_heavy_stream.room}),
     .writer_outstanding(u_writer.outstanding_reg),
     .aw_skid_full(u_writer.u_aw.skid_valid_reg),
     .w_skid_full(u_writer.u_w.skid_valid_reg)

@@ -103,9 +103,8 @@ module sre_export #(
   localparam BLOCK_WORDS = 8;
   localparam BLOCK_BEATS = 2;
   localparam MAX_BURST_BEATS = 8;
-  localparam HEAVY_PAIRS = 8;
-  localparam LIGHT_HIGH_PAIRS = 8;
-  localparam LIGHT_LOW_PAIRS = 4;
+  localparam STREAM_PAIRS = 8;
+  localparam [0:0] PAIR_PER_INDEX = HEAVY_TABLES != 2;
   localparam OUTSTANDING_BURSTS = 64;
   localparam STREAMS = 3;
   localparam STREAM_HEAVY = 0;
@@ -316,6 +315,7 @@ module sre_export #(
   wire                    heavy_behind;
   wire                    pick_heavy;
   wire                    pick_light;
+  wire                    heavy_spaced;
   wire [      ADDR_W-1:0] heavy_addr_wide;
 
   generate
@@ -335,7 +335,11 @@ module sre_export #(
   assign sweeping = state_reg == ST_SWEEP;
   assign light_block_end = light_addr_reg[2:0] == BLOCK_LAST;
 
-  assign heavy_can = sweeping && !heavy_done_reg && heavy_credit &&
+  // A stream buffer writes a pair over two cycles, so with four sub-tables,
+  // where every bucket index fills a pair, heavy reads are two cycles apart.
+  assign heavy_spaced = !(PAIR_PER_INDEX && rd_heavy_reg);
+
+  assign heavy_can = sweeping && !heavy_done_reg && heavy_credit && heavy_spaced &&
       (!light_enable_reg || !heavy_block_end || light_low_credit);
   assign light_can = sweeping && !light_done_reg &&
       (!light_enable_reg || !light_block_end || light_high_credit);
@@ -628,8 +632,9 @@ module sre_export #(
   assign light_high_credit = stream_credit[STREAM_LIGHT_HIGH];
 
   sre_export_stream #(
-      .DEPTH      (HEAVY_PAIRS),
-      .BURST_BEATS(BURST_BEATS)
+      .DEPTH       (STREAM_PAIRS),
+      .STREAM_BEATS(HEAVY_BEATS),
+      .BURST_BEATS (BURST_BEATS)
   ) u_heavy_stream (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -649,8 +654,9 @@ module sre_export #(
   );
 
   sre_export_stream #(
-      .DEPTH      (LIGHT_LOW_PAIRS),
-      .BURST_BEATS(BURST_BEATS)
+      .DEPTH       (STREAM_PAIRS),
+      .STREAM_BEATS(LIGHT_LOW_BEATS),
+      .BURST_BEATS (BURST_BEATS)
   ) u_light_low_stream (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -670,8 +676,9 @@ module sre_export #(
   );
 
   sre_export_stream #(
-      .DEPTH      (LIGHT_HIGH_PAIRS),
-      .BURST_BEATS(BURST_BEATS)
+      .DEPTH       (STREAM_PAIRS),
+      .STREAM_BEATS(LIGHT_HIGH_BEATS),
+      .BURST_BEATS (BURST_BEATS)
   ) u_light_high_stream (
       .clk        (clk),
       .rst_n      (rst_n),

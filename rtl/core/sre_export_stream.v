@@ -5,13 +5,13 @@
 
 // Beats arrive in pairs and leave one per pop, even beat first. A pair slot
 // is reserved when its read is issued and freed when its odd beat leaves, so
-// a push never meets a full buffer. Each half holds DEPTH beats of 512 bits.
+// a push never meets a full buffer. The odd beat is written one cycle after
+// the even beat, so pushes must be at least two cycles apart.
 module sre_export_stream #(
-    parameter DEPTH       = 8,
-    parameter BURST_BEATS = 8,
-    parameter BEAT_ADDR_W = `SRE_AXI_ADDR_W - 6,
-    parameter COUNT_W     = $clog2(DEPTH) + 1,
-    parameter PENDING_W   = $clog2(DEPTH) + 2
+    parameter DEPTH        = 8,
+    parameter STREAM_BEATS = 4096,
+    parameter BURST_BEATS  = 8,
+    parameter BEAT_ADDR_W  = `SRE_AXI_ADDR_W - 6
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -30,121 +30,155 @@ module sre_export_stream #(
     input  wire                         beat_pop
 );
 
-  localparam [COUNT_W-1:0] FULL_PAIRS = DEPTH[COUNT_W-1:0];
-  localparam [PENDING_W-1:0] BURST_PENDING = BURST_BEATS[PENDING_W-1:0];
-  localparam [PENDING_W-1:0] PAIR_BEATS = 2;
-  localparam [BEAT_ADDR_W-1:0] BURST_STEP = {{(BEAT_ADDR_W - PENDING_W) {1'b0}}, BURST_PENDING};
+  // ---------------------------------------------------------------------------
+  // Buffer size
+  // ---------------------------------------------------------------------------
+  // The buffer holds DEPTH pairs, or the largest power of two that fits in the
+  // stream when the stream is shorter. A stream without beats gets none.
+  localparam STREAM_PAIRS = STREAM_BEATS / 2;
+  localparam FIT_PAIRS = (2 ** $clog2(STREAM_PAIRS + 1)) / 2;
+  localparam BUFFER_PAIRS = (FIT_PAIRS > DEPTH) ? DEPTH : FIT_PAIRS;
+  localparam BUFFER_BEATS = 2 * BUFFER_PAIRS;
 
-  reg  [        COUNT_W-1:0] reserved_reg;
-  reg  [      PENDING_W-1:0] pending_reg;
-  reg  [    BEAT_ADDR_W-1:0] addr_reg;
-  reg                        odd_reg;
-
-  reg  [        COUNT_W-1:0] reserved_next;
-  reg  [      PENDING_W-1:0] pending_next;
-  reg  [    BEAT_ADDR_W-1:0] addr_next;
-
-  wire                       even_valid;
-  wire                       odd_valid;
-  wire [`SRE_AXI_DATA_W-1:0] even_data;
-  wire [`SRE_AXI_DATA_W-1:0] odd_data;
-  wire                       pop_even;
-  wire                       pop_odd;
-
-  // Ready and fill level of the halves are covered by the reservation count
+  // Room for one more pair, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                       even_ready;
-  wire                       odd_ready;
-  wire [        COUNT_W-1:0] even_count;
-  wire [        COUNT_W-1:0] odd_count;
+  wire room;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign credit      = reserved_reg != FULL_PAIRS;
-  assign empty       = reserved_reg == {COUNT_W{1'b0}};
-  assign burst_ready = pending_reg >= BURST_PENDING;
-  assign burst_addr  = addr_reg;
-  assign beat_valid  = odd_reg ? odd_valid : even_valid;
-  assign beat_data   = odd_reg ? odd_data : even_data;
+  generate
+    if (BUFFER_PAIRS == 0) begin : g_no_buffer
 
-  assign pop_even    = beat_pop && !odd_reg;
-  assign pop_odd     = beat_pop && odd_reg;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_inputs;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------------
-  // Reservations, pending beats and burst address
-  // ---------------------------------------------------------------------------
-  always @(*) begin
-    reserved_next = reserved_reg;
-    pending_next  = pending_reg;
-    addr_next     = addr_reg;
+      assign unused_inputs = ^{
+          clk, rst_n, start, start_addr, reserve, push, push_data, burst_take, beat_pop
+      };
 
-    if (reserve && !pop_odd) begin
-      reserved_next = reserved_reg + 1'b1;
-    end else if (pop_odd && !reserve) begin
-      reserved_next = reserved_reg - 1'b1;
-    end
+      assign room = 1'b0;
+      assign credit = 1'b0;
+      assign empty = 1'b1;
+      assign burst_ready = 1'b0;
+      assign burst_addr = {BEAT_ADDR_W{1'b0}};
+      assign beat_valid = 1'b0;
+      assign beat_data = {`SRE_AXI_DATA_W{1'b0}};
 
-    if (push && !burst_take) begin
-      pending_next = pending_reg + PAIR_BEATS;
-    end else if (push && burst_take) begin
-      pending_next = pending_reg + PAIR_BEATS - BURST_PENDING;
-    end else if (burst_take) begin
-      pending_next = pending_reg - BURST_PENDING;
-    end
+    end else begin : g_buffer
 
-    if (start) begin
-      addr_next = start_addr;
-    end else if (burst_take) begin
-      addr_next = addr_reg + BURST_STEP;
-    end
-  end
+      localparam COUNT_W = $clog2(BUFFER_PAIRS) + 1;
+      localparam PENDING_W = $clog2(BUFFER_PAIRS) + 2;
+      localparam BEAT_COUNT_W = $clog2(BUFFER_BEATS) + 1;
+      localparam ROOM_BEATS = BUFFER_BEATS - 2;
+      localparam [COUNT_W-1:0] FULL_PAIRS = BUFFER_PAIRS[COUNT_W-1:0];
+      localparam [PENDING_W-1:0] BURST_PENDING = BURST_BEATS[PENDING_W-1:0];
+      localparam [PENDING_W-1:0] PAIR_BEATS = 2;
+      localparam [BEAT_ADDR_W-1:0] BURST_STEP = {{(BEAT_ADDR_W - PENDING_W) {1'b0}}, BURST_PENDING};
+      localparam [BEAT_COUNT_W:0] ROOM_LIMIT = ROOM_BEATS[BEAT_COUNT_W:0];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reserved_reg <= {COUNT_W{1'b0}};
-      pending_reg  <= {PENDING_W{1'b0}};
-      addr_reg     <= {BEAT_ADDR_W{1'b0}};
-      odd_reg      <= 1'b0;
-    end else begin
-      reserved_reg <= reserved_next;
-      pending_reg  <= pending_next;
-      addr_reg     <= addr_next;
-      if (beat_pop) begin
-        odd_reg <= !odd_reg;
+      reg  [        COUNT_W-1:0] reserved_reg;
+      reg  [      PENDING_W-1:0] pending_reg;
+      reg  [    BEAT_ADDR_W-1:0] addr_reg;
+      reg                        odd_reg;
+      reg                        staged_valid_reg;
+      reg  [`SRE_AXI_DATA_W-1:0] staged_data_reg;
+
+      reg  [        COUNT_W-1:0] reserved_next;
+      reg  [      PENDING_W-1:0] pending_next;
+      reg  [    BEAT_ADDR_W-1:0] addr_next;
+
+      wire                       pop_odd;
+      wire                       buffer_valid;
+      wire [`SRE_AXI_DATA_W-1:0] buffer_data;
+      wire [   BEAT_COUNT_W-1:0] buffer_count;
+
+      // The reservation count already keeps every write within the buffer
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                       buffer_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign credit = reserved_reg != FULL_PAIRS;
+      assign empty = reserved_reg == {COUNT_W{1'b0}};
+      assign burst_ready = pending_reg >= BURST_PENDING;
+      assign burst_addr = addr_reg;
+      assign pop_odd = beat_pop && odd_reg;
+      assign room = ({1'b0, buffer_count} + {{BEAT_COUNT_W{1'b0}}, staged_valid_reg}) <= ROOM_LIMIT;
+
+      // -----------------------------------------------------------------------
+      // Reservations, pending beats and burst address
+      // -----------------------------------------------------------------------
+      always @(*) begin
+        reserved_next = reserved_reg;
+        pending_next  = pending_reg;
+        addr_next     = addr_reg;
+
+        if (reserve && !pop_odd) begin
+          reserved_next = reserved_reg + 1'b1;
+        end else if (pop_odd && !reserve) begin
+          reserved_next = reserved_reg - 1'b1;
+        end
+
+        if (push && !burst_take) begin
+          pending_next = pending_reg + PAIR_BEATS;
+        end else if (push && burst_take) begin
+          pending_next = pending_reg + PAIR_BEATS - BURST_PENDING;
+        end else if (burst_take) begin
+          pending_next = pending_reg - BURST_PENDING;
+        end
+
+        if (start) begin
+          addr_next = start_addr;
+        end else if (burst_take) begin
+          addr_next = addr_reg + BURST_STEP;
+        end
       end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserved_reg     <= {COUNT_W{1'b0}};
+          pending_reg      <= {PENDING_W{1'b0}};
+          addr_reg         <= {BEAT_ADDR_W{1'b0}};
+          odd_reg          <= 1'b0;
+          staged_valid_reg <= 1'b0;
+        end else begin
+          reserved_reg     <= reserved_next;
+          pending_reg      <= pending_next;
+          addr_reg         <= addr_next;
+          staged_valid_reg <= push;
+          if (beat_pop) begin
+            odd_reg <= !odd_reg;
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Beat buffer
+      // -----------------------------------------------------------------------
+      always @(posedge clk) begin
+        if (push) begin
+          staged_data_reg <= push_data[`SRE_AXI_DATA_W+:`SRE_AXI_DATA_W];
+        end
+      end
+
+      assign buffer_valid = push || staged_valid_reg;
+      assign buffer_data  = staged_valid_reg ? staged_data_reg : push_data[0+:`SRE_AXI_DATA_W];
+
+      sre_fifo_ram #(
+          .WIDTH(`SRE_AXI_DATA_W),
+          .DEPTH(BUFFER_BEATS)
+      ) u_buffer (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(buffer_valid),
+          .s_ready(buffer_ready),
+          .s_data (buffer_data),
+          .m_valid(beat_valid),
+          .m_ready(beat_pop),
+          .m_data (beat_data),
+          .count  (buffer_count)
+      );
+
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Beat buffers
-  // ---------------------------------------------------------------------------
-  sre_fifo #(
-      .WIDTH(`SRE_AXI_DATA_W),
-      .DEPTH(DEPTH)
-  ) u_even (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(push),
-      .s_ready(even_ready),
-      .s_data (push_data[0+:`SRE_AXI_DATA_W]),
-      .m_valid(even_valid),
-      .m_ready(pop_even),
-      .m_data (even_data),
-      .count  (even_count)
-  );
-
-  sre_fifo #(
-      .WIDTH(`SRE_AXI_DATA_W),
-      .DEPTH(DEPTH)
-  ) u_odd (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(push),
-      .s_ready(odd_ready),
-      .s_data (push_data[`SRE_AXI_DATA_W+:`SRE_AXI_DATA_W]),
-      .m_valid(odd_valid),
-      .m_ready(pop_odd),
-      .m_data (odd_data),
-      .count  (odd_count)
-  );
+  endgenerate
 
 endmodule

@@ -274,8 +274,10 @@ module sre_export_writer #(
       .m_data (w_data)
   );
 
+  // The skid data registers have no reset, so WLAST is gated with WVALID to
+  // keep the port known from reset on.
   assign m_axi_wdata = w_data[0+:`SRE_AXI_DATA_W];
-  assign m_axi_wlast = w_data[`SRE_AXI_DATA_W];
+  assign m_axi_wlast = m_axi_wvalid && w_data[`SRE_AXI_DATA_W];
 
   // ---------------------------------------------------------------------------
   // Write response channel

@@ -284,7 +284,7 @@ module tb_sre_export #(
     end else begin
       now <= now + 1;
       if (ready_masks_on) begin
-        m_axi_awready <= aw_ready_mask[4'(now)];
+        m_axi_awready <= aw_ready_mask[4'(now % 15)];
         m_axi_wready  <= w_ready_mask[4'(now)];
       end else begin
         m_axi_awready <= $urandom_range(99) < aw_ready_pct;
@@ -951,7 +951,9 @@ module tb_sre_export #(
 
     // One WREADY low cycle in four while W streams leaves the next beat in
     // the skid register, and it drains in the following cycle. AWREADY low
-    // for eight cycles in sixteen does the same to the burst issued second.
+    // for seven cycles in fifteen does the same to the burst issued second.
+    // The heavy bursts come every 16 cycles, so a 15-cycle pattern is used to
+    // let its low phase drift across every burst phase.
     begin
       int unsigned w_before;
       int unsigned aw_before;
