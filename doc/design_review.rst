@@ -46,10 +46,9 @@ are listed in the following table.
      - The top-level scoreboard checks the sum invariant of both rows on every
        epoch exported with its light array, in both count modes. The light
        checker asserts the rounding carried on every update. In the formal
-       harness only the byte-mode shapes of ``make formal-deep``
-       (core_evict_bytes passed) produce light updates that carry rounding,
-       and core_state_bytes, which checks the invariant on the read-back
-       tables, has not finished a run.
+       harness, core_evict_bytes checks in CI that every byte-mode record
+       keeps the row sum with the rounding tally, and that the tables and
+       tallies of the design equal the reference.
    * - DR-3
      - Timer swaps on while software rewrites the matrices. A commit after
        word 40 starts an epoch with a mix of old and new matrices.
@@ -259,3 +258,95 @@ are listed in the following table.
      - Moderate
      - The export time at other sizes is stated from its beat count.
      - Reduced-size test ``small_export``.
+
+5. Review of the RTL and the Verification
+=========================================
+
+The RTL was read against the specification for faults, hazards and paths too
+long for the clock, and the verification was read for checks that could pass
+wrongly. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - RR-1
+     - A response and an AXI4-Lite read are held, and ``rst_n`` falls. The
+       reset is synchronous, so ``m_axis_rsp_tvalid`` and ``s_axil_rvalid``
+       stay high in the first cycle of the reset, which AXI forbids. The
+       same holds for the other valids and ``m_axi_bready``.
+     - Serious
+     - Every valid and ready output is gated with ``rst_n`` in sre_top.
+     - Assertion ``a_valid_low_in_reset`` and cover
+       ``c_reset_under_valid`` in the top checker, hit by
+       ``reset_mid_traffic`` and ``first_cycle``.
+   * - RR-2
+     - ``irq`` comes from a flop and rises one cycle after IRQ_PENDING,
+       where the specification said it is high while IRQ_PENDING is set.
+     - Minor
+     - The specification states the one-cycle lag.
+     - The CSR checker checks the lag.
+   * - RR-3
+     - A size outside the supported set (``HEAVY_DEPTH`` 128 with
+       ``LIGHT_COUNTERS`` 512) elaborates, and initialization then clears
+       only part of the heavy table.
+     - Moderate
+     - The top checker stops a simulation at an unsupported size.
+     - Synthesis does not check the sizes.
+   * - RR-4
+     - The tile address and enable pins of the heavy and light RAMs are
+       driven through the maintenance mux and the tile-row decode with no
+       register at the tile boundary, and a 36-input OR of the light units
+       feeds the light read enables. These paths have 0.228 ns and 0.234 ns
+       of slack at full size before placement.
+     - Moderate
+     - Not changed. Registering the tile inputs would add a cycle to the
+       read and one entry to each write window.
+     - The unit layouts at reduced size time these paths with wires.
+   * - RR-5
+     - ``m_axi_wlast`` is unknown after reset in the netlist, because it
+       comes from a data flop that is not reset.
+     - Moderate
+     - ``m_axi_wlast`` is known from reset on.
+     - ``make gate-x``.
+   * - RR-6
+     - The read-select and read-valid flops of the RAM wrapper are not
+       reset, so ``rd_data`` is unknown until the first read.
+     - Minor
+     - Not changed. No control output depends on it before the first read.
+     - ``make gate-x`` checks every control output from X.
+   * - RR-7
+     - The accuracy tests pass linear counting on the zero counts plus the
+       unflagged heavy entries, where the requirement names the zero counts.
+     - Serious
+     - Not changed. The zero counts alone miss the 3% target, which is
+       listed in the known issues.
+     - Tests ``accuracy_s08``, ``accuracy_s10`` and ``accuracy_s12`` print
+       both figures.
+   * - RR-8
+     - A cover property of a bound checker that guards an assertion (an
+       eviction under the sum check) could stay unhit, and coverage still
+       passed.
+     - Serious
+     - ``make coverage`` fails on any checker cover property never hit.
+     - ``make coverage``.
+   * - RR-9
+     - The testbench's bucket back door reached into the RTL hierarchy
+       unconditionally, so the netlist test could not build.
+     - Moderate
+     - The back door is left out of the netlist build and stops a test that
+       needs it.
+     - ``make gate-test``.
+   * - RR-10
+     - A failed finish step of the layout flow, a missing rst_n-to-port
+       timing, failing setup paths in ``make synth``, an unknown heavy test
+       name and test lists set from the environment could each pass.
+     - Moderate
+     - Each now fails its target, and the test lists are fixed in the
+       Makefile.
+     - The targets named.

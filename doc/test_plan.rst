@@ -38,7 +38,8 @@ model-selftest          Reference model against cases worked by hand from the
                         specification at the default size and at 2/16/256, and its sum
                         invariant on random runs at three sizes
 common                  FIFO, skid buffer and RAM wrapper against queue and array models,
-                        including a tiled RAM shallower than one tile
+                        including a tiled RAM shallower than one tile. sre_fifo_ram is
+                        checked by its bound checker in the export and top-level tests
 ingress                 Merge order, query spacing and credits, key formats, record rate
 epoch                   Epoch manager and CSR block against a cycle-exact reference of
                         every AXI4-Lite ready and response (section 11 of the
@@ -48,8 +49,8 @@ epoch                   Epoch manager and CSR block against a cycle-exact refere
                         commit to commit
 epoch_reduced           The epoch test at 2/128/1024, where the matrix range ends earlier
 export                  Export unit alone: slot layout, ring, errors, drops, reset, and
-                        an AWREADY and WREADY pattern that fills both writer skid buffers
-                        while they drain
+                        an AWREADY pattern of 15 cycles and a WREADY pattern of 4 cycles
+                        that fill both writer skid buffers while they drain
 export_smallest         The export test at 2/4/64, with burst legality checked
 export_reduced          The export test at 4/128/1024
 heavy                   sre_heavy alone at one operation per cycle: small key pools on
@@ -212,55 +213,123 @@ FIFO). ``make coverage`` fails when any of them was never hit by the tests of
 4. Formal Proofs
 ================
 
-``make formal`` runs SymbiYosys (smtbmc with yices) on two harnesses in
-``dv/formal/``. Every task is a bounded check from reset, and a failed,
-undecided or timed-out task fails the target. No task is proved by induction.
+``make formal`` runs SymbiYosys on two harnesses in ``dv/formal/``. The task
+order_prove is proved by k-induction, and every other task is a bounded check
+from reset. A failed, undecided or timed-out task fails the target.
 
 The core harness drives sre_heavy, sre_light and sre_query at 2/4/64 with a
 pool of four keys whose heavy and light indices are free constants, free
 lengths, units, λ, count mode, tags and bank switches, and queries mixed in,
 at one operation per cycle. It clears both banks through the maintenance
-channel, runs the operations, and compares every light operation and every
-query result, cycle by cycle, with a sequential reference that applies one
-operation at a time to its own tables. A tracked key keeps a ghost count, and
+channel and then runs the operations against a sequential reference that
+applies each operation whole in its own cycle to its own tables. Two groups
+of checks can be enabled separately.
+
+The operation checks compare every light operation and every query result,
+cycle by cycle, with the reference. A tracked key keeps a ghost count, and
 every response for it must be at least that count unless its counters
-saturated. After a drain the harness reads back the checked bank through the
-maintenance port and checks every bucket and light word against the
-reference, the sum invariant of both rows with the tallies, and that no key
-owns two valid buckets. The order harness drives sre_top at 2/4/64 from
-``s_axis_qry`` to ``m_axis_rsp`` with a free ``m_axis_rsp_tready`` and checks
-that responses leave in acceptance order by tag, none lost or duplicated.
-The CI tasks are listed in the following table.
+saturated.
 
-====================  =====  ==========================================================
-Task                  Depth  Stimulus and checks
-====================  =====  ==========================================================
-core_packet           26     Up to two free operations in packet mode: light
-                             operations, query results and the ghost count
-core_bytes            26     The same in byte mode, with the rounding carried
-core_reinstall        29     The DD-1 shape (F evicted by G and back behind it), free
-                             lengths, λ and indices
-core_evict_query      29     A query for a key evicted by the record just ahead of it
-core_cover            32     The cover statements of the core harness, both count modes
-core_reinstall_cover  29     Cover of the DD-1 re-install
-order                 40     Query order, no response lost or duplicated
-order_cover           40     The cover statements of the order harness
-====================  =====  ==========================================================
+The table checks read the RAM arrays of both units in place, which is
+possible because every RAM of the formal size is built from flops. The
+design writes a bucket 4 cycles and a light word 8 cycles after the
+reference, so the harness replays the reference writes that late into a
+lagged copy of the tables. In every cycle after the clear, every bucket word
+(key, vote+, vote-, flag, valid and light indices) and every light word of
+both banks must equal the lagged copy. Once no operation has been issued for
+8 cycles, the lost-unit and rounding tallies of both banks and the counts of
+evictions, vote+ saturations and light saturations must equal the reference.
+Properties 1 and 3 are asserted on the reference in every cycle, and they
+reach the design through the word equality, as follows.
 
-The CI depths end before the read-back of the tables, so the bucket words,
-the sum invariant and single ownership are checked only by the deeper tasks
-of ``make formal-deep`` (depth up to 44, outside CI): core_state and
-core_state_bytes read the tables back, core_one_bucket sends eight records
-of three keys to one bucket set in byte mode, and core_packet3, core_mixed,
-core_prefixed, core_reinstall_bytes and core_evict_bytes widen the stimulus.
-No free run in CI reaches an eviction, and the order proof holds at most two
-queries at once. Of the deeper tasks, core_packet3, core_prefixed,
-core_mixed and core_evict_bytes passed, core_reinstall_bytes was undecided
-after 13 minutes, and the read-back and one-bucket tasks have not finished a
-run. Vote+ stays below 2^18 within these depths, so the proofs cover the
-unsaturated vote+ range only, and the 41-bit eviction compare of DR-6 is
-exercised only with the small products reachable there. The same properties
-run as concurrent assertions in simulation: forwarding against a sequential
-mirror, per-operation conservation and single ownership in the heavy and
-light checkers, and the ghost count and the response order in
-``dv/checkers/sre_top_checker.sv``.
+- Row sum (property 1). The reference tables start empty, and a record
+  writes one bucket and at most one counter in each row. The harness asserts
+  that the record changes exactly one counter of each row and that the
+  change of the counter, the lost units, the rounding tally in byte mode and
+  the vote+ of the written bucket adds up to the increment of the record.
+  The sum therefore equals the epoch total after every step. A sum over all
+  counters in every cycle is out of reach of the solver.
+- Single ownership (property 3). No key owns more than one valid bucket of
+  a bank in the reference tables in any cycle.
+- Table equality (property 4). The bucket and light words of the design equal
+  those of the reference, so the design satisfies properties 1 and 3
+  whenever the pipeline is quiet.
+
+The deeper read-back tasks also read one word at a free address and bank
+through the maintenance port after the drain, and compare it with the
+reference. Because the address is free, a pass covers every word.
+
+The order harness drives sre_top at 2/4/64 with free records, free queries
+and tags, a free ``m_axis_rsp_tready`` and swap commands. Any query can be
+picked as the first tracked query and any later one as the second, each with
+a tag that no other query carries, and a third free tag is counted over all
+queries. A response must belong to a held query, each tracked query leaves
+exactly after every query accepted before it, the second never before the
+first, at most four queries are held, a stalled response holds, and the
+oldest held query has its response valid from 14 cycles after its handshake.
+order_prove proves this without bound by k-induction at two-bit tags, with
+lemmas that tie the ingress credits and the response FIFO to the held count.
+order checks the same at full tag width to depth 40, with the whole stalled
+beat and epoch numbers that never go back.
+
+The CI tasks are listed in the following table. The times are wall-clock
+seconds of single runs with two tasks at a time on a machine shared with
+other jobs at a load average of 10 to 15 on 8 cores. A run of the core tasks
+took 25 minutes this way.
+
+====================  =====  =================================================  ======
+Task                  Depth  Stimulus and checks                                Time
+====================  =====  =================================================  ======
+core_packet           26     Up to two free operations in packet mode,          558
+                             operation checks
+core_bytes            26     The same in byte mode, with the rounding carried   617
+core_reinstall        29     The DD-1 shape (F evicted by G and back behind     439
+                             it) in packet mode with free lengths, λ and
+                             indices, operation and table checks
+core_evict_bytes      29     F, H and G on shared buckets, then queries of F    526
+                             and G, in byte mode, operation and table checks
+core_evict_query      29     A query for a key evicted by the record just       128
+                             ahead of it, operation checks
+core_cover            32     The cover statements of the core harness, both     36
+                             count modes
+core_reinstall_cover  29     Cover of the DD-1 re-install                       19
+order_prove           20     Query order by k-induction (closes at 15),         46
+                             two-bit tags
+order                 40     Query order at full tag width, whole stalled beat  246
+                             held, epochs never go back
+order_cover           64     Cover of 2, 3 and 4 held queries, the second       246
+                             tracked query answered after the first, a
+                             31-cycle wait and a new epoch
+====================  =====  =================================================  ======
+
+The table checks are solved by bitwuzla, which handles the 128-bit key fields
+far faster than yices. All other tasks use yices.
+
+The proofs leave the following out.
+
+- Properties 1 and 3 and the table equality are proved in CI only for the
+  two fixed shapes, one in each count mode. The tasks core_packet_tables and
+  core_bytes_tables of ``make formal-deep`` check the tables for two free
+  operations.
+- No table task saturates a light counter, so the lost-unit tally stays zero
+  wherever the row sum is proved. Light saturation is reached only by
+  core_cover, which runs no table checks.
+- Vote+ stays below 2^18 within these depths, so every proof covers the
+  unsaturated vote+ range only, and the 41-bit eviction compare of DR-6 is
+  exercised only with the small products reachable there.
+- No free run in CI reaches an eviction. core_packet, core_bytes and
+  core_evict_query have no cover task at their own parameters, so it is not
+  shown that they reach a compared query result within their depth.
+- The order harness gives every record the same key with zero matrices, so
+  every record hits one bucket set. Export stays disabled, the only AXI4-Lite
+  traffic is swap writes, and the only reset is at the start. order_prove
+  holds at two-bit tags, and the full-width check and the epoch order are
+  bounded at depth 40, which holds at most two queries.
+- The maintenance read path is checked only by core_state and
+  core_state_bytes of ``make formal-deep``.
+
+The same properties run as concurrent assertions in simulation: forwarding
+against a sequential mirror, per-operation conservation and single ownership
+in the heavy and light checkers, and the ghost count and the response order
+in ``dv/checkers/sre_top_checker.sv``.
+

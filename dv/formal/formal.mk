@@ -18,13 +18,13 @@ FORMAL_CORE_DEPS := $(FORMAL_CORE_SBY) dv/formal/sre_formal_core.sv dv/formal/sr
 FORMAL_ORDER_DEPS := $(FORMAL_ORDER_SBY) dv/formal/sre_formal_order.sv \
                      dv/formal/sre_formal_order.f $(RTL_SOURCES) $(HEADERS)
 
-FORMAL_CORE_CI    := packet bytes reinstall evict_query cover reinstall_cover
-FORMAL_CORE_DEEP  := packet3 prefixed mixed reinstall_bytes evict_bytes one_bucket state \
-                     state_bytes state_cover
+FORMAL_CORE_CI    := packet bytes reinstall evict_query evict_bytes cover reinstall_cover
+FORMAL_CORE_DEEP  := packet3 prefixed mixed packet_tables bytes_tables reinstall_bytes one_bucket \
+                     state state_bytes state_cover
 
 # longest first, so the four job slots stay busy
-FORMAL_CI_TASKS   := core_packet core_bytes order core_reinstall core_evict_query core_cover \
-                     core_reinstall_cover order_cover
+FORMAL_CI_TASKS   := core_packet core_bytes core_reinstall order core_evict_bytes core_evict_query \
+                     core_cover core_reinstall_cover order_cover order_prove
 FORMAL_DEEP_TASKS := $(addprefix core_,$(FORMAL_CORE_DEEP))
 
 .PHONY: formal formal-deep formal-tasks formal-deep-tasks
@@ -60,5 +60,5 @@ $(addprefix formal-core_,$(FORMAL_CORE_CI) $(FORMAL_CORE_DEEP)): \
 formal-core_%: $(FORMAL_CORE_DEPS)
 	$(call sby_task,$(FORMAL_CORE_SBY),$*,core_$*)
 
-formal-order formal-order_cover: formal-%: $(FORMAL_ORDER_DEPS)
+formal-order formal-order_prove formal-order_cover: formal-%: $(FORMAL_ORDER_DEPS)
 	$(call sby_task,$(FORMAL_ORDER_SBY),$*,$*)

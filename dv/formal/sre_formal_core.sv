@@ -13,6 +13,8 @@ module sre_formal_core #(
     parameter int LAST_OP_STEP   = 30,
     parameter int MAX_OPS        = 255,
     parameter int READBACK_COVER = 0,
+    parameter int CHECK_OPS      = 1,
+    parameter int CHECK_TABLES   = 1,
     // the first read-back falls at least SRE_DRAIN_CYCLES after the stamp of
     // the last operation, one cycle before it reached the heavy part
     parameter int DRAIN          = `SRE_DRAIN_CYCLES - 3
@@ -73,6 +75,7 @@ module sre_formal_core #(
   logic [BANKS-1:0][   `SRE_GEN_W-1:0] bank_generation;
   logic                                start_bank;
   logic                                check_bank;
+  logic [                 MADDR_W-1:0] check_addr;
 
   always_ff @(posedge clk) begin
     pool_key        <= pool_key;
@@ -84,6 +87,7 @@ module sre_formal_core #(
     bank_generation <= bank_generation;
     start_bank      <= start_bank;
     check_bank      <= check_bank;
+    check_addr      <= check_addr;
   end
 
   always_comb begin
@@ -326,17 +330,15 @@ module sre_formal_core #(
   logic [        `SRE_RSP_W-1:0] rsp_data;
   logic                          rsp_credit_return;
 
-  logic [                   7:0] read_offset;
   logic                          reading;
 
-  assign read_offset     = 8'(tail_reg) - 8'(DRAIN);
-  assign reading         = stop_reg && tail_reg >= 6'(DRAIN) && read_offset < 8'(WORDS);
+  assign reading         = stop_reg && tail_reg == 6'(DRAIN);
   assign maint_all_banks = clearing;
   assign maint_bank      = clearing ? 1'b0 : check_bank;
   assign maint_wr_en     = clearing;
   assign maint_wr_addr   = MADDR_W'(step_reg - 8'd1);
   assign maint_rd_en     = reading;
-  assign maint_rd_addr   = MADDR_W'(read_offset);
+  assign maint_rd_addr   = check_addr;
 
   sre_heavy #(
       .HEAVY_TABLES  (HEAVY_TABLES),
@@ -439,8 +441,10 @@ module sre_formal_core #(
   );
 
   // ---------------------------------------------------------------------------
-  // Read-back of the checked bank
+  // Read-back of one word
   // ---------------------------------------------------------------------------
+  // The word and its bank are free constants, so a pass holds for every word
+  // of both banks.
   logic [RLAT-1:0]              read_valid_pipe;
   logic [RLAT-1:0][MADDR_W-1:0] read_addr_pipe;
 
@@ -453,12 +457,10 @@ module sre_formal_core #(
 
   logic               back_valid;
   logic [MADDR_W-1:0] data_addr;
-  logic               check_mode;
   logic               heavy_addr;
 
   assign back_valid = read_valid_pipe[RLAT-1];
   assign data_addr  = read_addr_pipe[RLAT-1];
-  assign check_mode = bank_count_mode[check_bank];
   assign heavy_addr = int'(data_addr) < B;
 
   // ---------------------------------------------------------------------------
@@ -862,7 +864,7 @@ module sre_formal_core #(
   assign qres_expect = expect_pipe[QLAT-1];
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && CHECK_OPS != 0) begin
       assert (lop_valid == lop_expect.valid);
       if (lop_expect.valid) begin
         assert (lop_query == lop_expect.query);
@@ -949,7 +951,7 @@ module sre_formal_core #(
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && CHECK_OPS != 0) begin
       if (rsp_valid) begin
         assert (outstanding_reg != 3'd0);
         assert (rsp_data == rsp_head);
@@ -961,109 +963,196 @@ module sre_formal_core #(
     end
   end
 
-  // sums over the bank as read back from the design
-  logic [TALLY_W-1:0]           word_vote_plus;
-  logic [ROWS-1:0][TALLY_W-1:0] word_counters;
-  logic [KEYS-1:0][        1:0] word_owners;
-  logic [KEYS-1:0][        1:0] owners_reg;
-  logic [TALLY_W-1:0]           sum_vote_plus_reg;
-  logic [ROWS-1:0][TALLY_W-1:0] sum_counters_reg;
-  logic                         read_done_reg;
+  // ---------------------------------------------------------------------------
+  // Table contents
+  // ---------------------------------------------------------------------------
+  // The RAM arrays are read in place. At the formal size every RAM is below
+  // the macro threshold and is built from flops.
+  logic [BANKS-1:0][   T-1:0][    B-1:0][    `SRE_BUCKET_W-1:0] dut_bucket;
+  logic [BANKS-1:0][ROWS-1:0][WORDS-1:0][`SRE_LIGHT_WORD_W-1:0] dut_light;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_tap_bank
+    for (genvar t = 0; t < T; t++) begin : g_tap_table
+      for (genvar i = 0; i < B; i++) begin : g_tap_bucket
+        assign dut_bucket[b][t][i] = u_heavy.u_store.g_bank[b].g_table[t].u_ram.g_flops.mem_reg[i];
+      end
+    end
+    for (genvar r = 0; r < ROWS; r++) begin : g_tap_row
+      for (genvar w = 0; w < WORDS; w++) begin : g_tap_word
+        assign dut_light[b][r][w] = u_light.g_row[r].u_row.g_bank[b].u_ram.g_flops.mem_reg[w];
+      end
+    end
+  end
+
+  // Lagged reference. The design writes a bucket HLAT - 1 cycles and a light
+  // word QLAT - 1 cycles after the reference does, so the reference writes
+  // are replayed that late into copies of the tables. The copies then equal
+  // the RAMs in every cycle, which lets the solver prove one write at a time.
+  // A single comparison of whole tables after the drain never finished.
+  localparam int HEAVY_LAG = HLAT - 1;
+  localparam int LIGHT_LAG = QLAT - 1;
+  localparam int CLEARED = WORDS + 2;
+
+  typedef struct packed {
+    logic                en;
+    logic                bank;
+    logic [TIDX_W-1:0]   table_index;
+    logic [HIDX_W-1:0]   bucket;
+    logic                flag;
+    logic [1:0]          kid;
+    logic [VOTE_W-1:0]   vote_plus;
+    logic [VOTE_W-1:0]   vote_minus;
+  } bucket_write_t;
+
+  typedef struct packed {
+    logic                            en;
+    logic                            bank;
+    logic [ROWS-1:0][MADDR_W-1:0]    word;
+    logic [ROWS-1:0][63:0]           data;
+  } light_write_t;
+
+  bucket_write_t                     bucket_write;
+  bucket_write_t [HEAVY_LAG-1:0]     bucket_write_pipe;
+  light_write_t                      light_write;
+  light_write_t  [LIGHT_LAG-1:0]     light_write_pipe;
+
+  logic [BANKS-1:0][T-1:0][B-1:0]                 lag_valid;
+  logic [BANKS-1:0][T-1:0][B-1:0]                 lag_flag;
+  logic [BANKS-1:0][T-1:0][B-1:0][       1:0]     lag_kid;
+  logic [BANKS-1:0][T-1:0][B-1:0][VOTE_W-1:0]     lag_vp;
+  logic [BANKS-1:0][T-1:0][B-1:0][VOTE_W-1:0]     lag_vm;
+  logic [BANKS-1:0][ROWS-1:0][WORDS-1:0][63:0]    lag_light;
 
   initial begin
-    owners_reg        = '0;
-    sum_vote_plus_reg = '0;
-    sum_counters_reg  = '0;
-    read_done_reg     = 1'b0;
+    bucket_write_pipe = '0;
+    light_write_pipe  = '0;
+    lag_valid         = '0;
+    lag_flag          = '0;
+    lag_kid           = '0;
+    lag_vp            = '0;
+    lag_vm            = '0;
+    lag_light         = '0;
   end
 
   always_comb begin
-    word_vote_plus = '0;
-    word_owners    = owners_reg;
+    bucket_write             = '0;
+    bucket_write.en          = op_record && w_en;
+    bucket_write.bank        = op_bank;
+    bucket_write.table_index = w_table;
+    bucket_write.flag        = w_flag;
+    bucket_write.kid         = w_kid;
+    bucket_write.vote_plus   = w_vp;
+    bucket_write.vote_minus  = w_vm;
     for (int t = 0; t < T; t++) begin
-      if (heavy_addr && heavy_maint_rd_data[t][`SRE_BKT_VALID_BIT]) begin
-        word_vote_plus = word_vote_plus
-            + TALLY_W'(heavy_maint_rd_data[t][`SRE_BKT_VPLUS_LSB+:VOTE_W]);
-        for (int k = 0; k < KEYS; k++) begin
-          if (heavy_maint_rd_data[t][`SRE_BKT_KEY_LSB+:KEY_W] == pool_key[k]
-              && word_owners[k] != 2'd3) begin
-            word_owners[k] = word_owners[k] + 2'd1;
-          end
-        end
+      if (w_table == TIDX_W'(t)) begin
+        bucket_write.bucket = op_hidx[t];
       end
     end
+    light_write      = '0;
+    light_write.en   = op_record && l_update;
+    light_write.bank = op_bank;
     for (int r = 0; r < ROWS; r++) begin
-      word_counters[r] = '0;
-      for (int i = 0; i < 8; i++) begin
-        if (check_mode) begin
-          if (i < 4) begin
-            word_counters[r] = word_counters[r] + TALLY_W'(light_maint_rd_data[r][i*16+:16]);
-          end
-        end else begin
-          word_counters[r] = word_counters[r] + TALLY_W'(light_maint_rd_data[r][i*8+:8]);
-        end
-      end
+      light_write.word[r] = MADDR_W'(l_index[r] >> 3);
+      light_write.data[r] = l_new_word[r];
     end
   end
+
+  bucket_write_t lag_bucket_write;
+  light_write_t  lag_light_write;
+
+  assign lag_bucket_write = bucket_write_pipe[HEAVY_LAG-1];
+  assign lag_light_write  = light_write_pipe[LIGHT_LAG-1];
 
   always_ff @(posedge clk) begin
-    if (back_valid) begin
-      sum_vote_plus_reg <= sum_vote_plus_reg + word_vote_plus;
-      for (int r = 0; r < ROWS; r++) begin
-        sum_counters_reg[r] <= sum_counters_reg[r] + word_counters[r];
-      end
-      owners_reg <= word_owners;
-      if (int'(data_addr) == WORDS - 1) begin
-        read_done_reg <= 1'b1;
-      end
-    end
-  end
-
-  // expected words at the read-back address
-  logic [   T-1:0][`SRE_BUCKET_W-1:0] expect_bucket;
-  logic [ROWS-1:0][             63:0] expect_word;
-
-  always_comb begin
-    expect_bucket = '0;
-    expect_word   = '0;
+    bucket_write_pipe <= {bucket_write_pipe[HEAVY_LAG-2:0], bucket_write};
+    light_write_pipe  <= {light_write_pipe[LIGHT_LAG-2:0], light_write};
     for (int b = 0; b < BANKS; b++) begin
       for (int t = 0; t < T; t++) begin
         for (int i = 0; i < B; i++) begin
-          if (check_bank == b[0] && data_addr == MADDR_W'(i) && ref_valid[b][t][i]) begin
-            expect_bucket[t][`SRE_BKT_KEY_LSB+:KEY_W]     = pool_key[ref_kid[b][t][i]];
-            expect_bucket[t][`SRE_BKT_VPLUS_LSB+:VOTE_W]  = ref_vp[b][t][i];
-            expect_bucket[t][`SRE_BKT_VMINUS_LSB+:VOTE_W] = ref_vm[b][t][i];
-            expect_bucket[t][`SRE_BKT_FLAG_BIT]           = ref_flag[b][t][i];
-            expect_bucket[t][`SRE_BKT_VALID_BIT]          = 1'b1;
-            expect_bucket[t][`SRE_BKT_LIDX0_LSB+:16]      = 16'(pool_lidx[ref_kid[b][t][i]][0]);
-            expect_bucket[t][`SRE_BKT_LIDX1_LSB+:16]      = 16'(pool_lidx[ref_kid[b][t][i]][1]);
+          if (lag_bucket_write.en && lag_bucket_write.bank == b[0]
+              && lag_bucket_write.table_index == TIDX_W'(t)
+              && lag_bucket_write.bucket == HIDX_W'(i)) begin
+            lag_valid[b][t][i] <= 1'b1;
+            lag_flag[b][t][i]  <= lag_bucket_write.flag;
+            lag_kid[b][t][i]   <= lag_bucket_write.kid;
+            lag_vp[b][t][i]    <= lag_bucket_write.vote_plus;
+            lag_vm[b][t][i]    <= lag_bucket_write.vote_minus;
           end
         end
       end
       for (int r = 0; r < ROWS; r++) begin
         for (int w = 0; w < WORDS; w++) begin
-          if (check_bank == b[0] && data_addr == MADDR_W'(w)) begin
-            expect_word[r] = ref_light[b][r][w];
+          if (lag_light_write.en && lag_light_write.bank == b[0]
+              && lag_light_write.word[r] == MADDR_W'(w)) begin
+            lag_light[b][r][w] <= lag_light_write.data[r];
           end
         end
       end
     end
   end
 
-  // bucket and word contents, forwarding equivalence on the final state
+  // expected words
+  logic [BANKS-1:0][   T-1:0][    B-1:0][    `SRE_BUCKET_W-1:0] expect_bucket;
+  logic [BANKS-1:0][ROWS-1:0][WORDS-1:0][`SRE_LIGHT_WORD_W-1:0] expect_light;
+
   always_comb begin
-    if (back_valid) begin
-      if (heavy_addr) begin
-        assert (heavy_maint_rd_data == expect_bucket);
+    expect_bucket = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int t = 0; t < T; t++) begin
+        for (int i = 0; i < B; i++) begin
+          if (lag_valid[b][t][i]) begin
+            expect_bucket[b][t][i][`SRE_BKT_KEY_LSB+:KEY_W]     = pool_key[lag_kid[b][t][i]];
+            expect_bucket[b][t][i][`SRE_BKT_VPLUS_LSB+:VOTE_W]  = lag_vp[b][t][i];
+            expect_bucket[b][t][i][`SRE_BKT_VMINUS_LSB+:VOTE_W] = lag_vm[b][t][i];
+            expect_bucket[b][t][i][`SRE_BKT_FLAG_BIT]           = lag_flag[b][t][i];
+            expect_bucket[b][t][i][`SRE_BKT_VALID_BIT]          = 1'b1;
+            expect_bucket[b][t][i][`SRE_BKT_LIDX0_LSB+:16]      = 16'(pool_lidx[lag_kid[b][t][i]][0]);
+            expect_bucket[b][t][i][`SRE_BKT_LIDX1_LSB+:16]      = 16'(pool_lidx[lag_kid[b][t][i]][1]);
+          end
+        end
       end
-      assert (light_maint_rd_data == expect_word);
+    end
+    expect_light = lag_light;
+  end
+
+  // every bucket and light word of both banks in every cycle after the clear
+  always_comb begin
+    if (CHECK_TABLES != 0 && step_reg >= 8'(CLEARED)) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int t = 0; t < T; t++) begin
+          for (int i = 0; i < B; i++) begin
+            assert (dut_bucket[b][t][i] == expect_bucket[b][t][i]);
+          end
+        end
+        for (int r = 0; r < ROWS; r++) begin
+          for (int w = 0; w < WORDS; w++) begin
+            assert (dut_light[b][r][w] == expect_light[b][r][w]);
+          end
+        end
+      end
     end
   end
 
+  // the lagged tables catch up with the reference once the pipeline is quiet
+  logic [3:0] idle_reg;
+  logic       settled;
+
+  initial idle_reg = '0;
+
+  always_ff @(posedge clk) begin
+    if (op_valid) begin
+      idle_reg <= '0;
+    end else if (idle_reg != 4'hF) begin
+      idle_reg <= idle_reg + 4'd1;
+    end
+  end
+
+  assign settled = step_reg >= 8'(CLEARED) && idle_reg >= 4'(LIGHT_LAG);
+
   // event counts of the design
-  logic [7:0] stat_evictions_reg;
-  logic [7:0] stat_vplus_sats_reg;
-  logic [7:0] stat_light_sats_reg;
+  logic [BANKS-1:0][7:0] stat_evictions_reg;
+  logic [BANKS-1:0][7:0] stat_vplus_sats_reg;
+  logic [        7:0]    stat_light_sats_reg;
 
   initial begin
     stat_evictions_reg  = '0;
@@ -1072,51 +1161,122 @@ module sre_formal_core #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && stat_eviction && stat_heavy_bank == check_bank) begin
-      stat_evictions_reg <= stat_evictions_reg + 8'd1;
+    if (rst_n && stat_eviction) begin
+      stat_evictions_reg[stat_heavy_bank] <= stat_evictions_reg[stat_heavy_bank] + 8'd1;
     end
-    if (rst_n && stat_vplus_sat && stat_heavy_bank == check_bank) begin
-      stat_vplus_sats_reg <= stat_vplus_sats_reg + 8'd1;
+    if (rst_n && stat_vplus_sat) begin
+      stat_vplus_sats_reg[stat_heavy_bank] <= stat_vplus_sats_reg[stat_heavy_bank] + 8'd1;
     end
     if (rst_n && stat_light_sat) begin
       stat_light_sats_reg <= stat_light_sats_reg + 8'd1;
     end
   end
 
-  // sum invariant, ownership, tallies and event counts
-  logic [TALLY_W-1:0] lost0;
-  logic [TALLY_W-1:0] lost1;
-  logic [TALLY_W-1:0] rounding;
-  logic [TALLY_W-1:0] side0;
-  logic [TALLY_W-1:0] side1;
-
-  assign lost0    = light_lost0[check_bank];
-  assign lost1    = light_lost1[check_bank];
-  assign rounding = light_rounding[check_bank];
-
+  // tallies and event counts
   always_comb begin
-    if (check_mode) begin
-      side0 = TALLY_W'({sum_counters_reg[0] + lost0, 6'd0}) - rounding + sum_vote_plus_reg;
-      side1 = TALLY_W'({sum_counters_reg[1] + lost1, 6'd0}) - rounding + sum_vote_plus_reg;
-    end else begin
-      side0 = sum_counters_reg[0] + lost0 + sum_vote_plus_reg;
-      side1 = sum_counters_reg[1] + lost1 + sum_vote_plus_reg;
+    if (CHECK_TABLES != 0 && settled) begin
+      for (int b = 0; b < BANKS; b++) begin
+        assert (light_lost0[b] == ref_lost0[b]);
+        assert (light_lost1[b] == ref_lost1[b]);
+        assert (light_rounding[b] == ref_rounding[b]);
+        assert (stat_evictions_reg[b] == ref_evictions[b]);
+        assert (stat_vplus_sats_reg[b] == ref_vplus_sats[b]);
+      end
+      assert (stat_light_sats_reg == ref_light_sats);
+    end
+  end
+
+  // the checked word through the maintenance port
+  logic read_done_reg;
+
+  initial read_done_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (back_valid) begin
+      read_done_reg <= 1'b1;
     end
   end
 
   always_comb begin
-    if (read_done_reg) begin
-      assert (side0 == ref_total[check_bank]);
-      assert (side1 == ref_total[check_bank]);
-      for (int k = 0; k < KEYS; k++) begin
-        assert (owners_reg[k] <= 2'd1);
+    if (back_valid) begin
+      for (int t = 0; t < T; t++) begin
+        if (heavy_addr) begin
+          assert (heavy_maint_rd_data[t] == expect_bucket[check_bank][t][HIDX_W'(data_addr)]);
+        end
       end
-      assert (lost0 == ref_lost0[check_bank]);
-      assert (lost1 == ref_lost1[check_bank]);
-      assert (rounding == ref_rounding[check_bank]);
-      assert (stat_evictions_reg == ref_evictions[check_bank]);
-      assert (stat_vplus_sats_reg == ref_vplus_sats[check_bank]);
-      assert (stat_light_sats_reg == ref_light_sats);
+      for (int r = 0; r < ROWS; r++) begin
+        assert (light_maint_rd_data[r] == expect_light[check_bank][r][data_addr]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants of the reference tables
+  // ---------------------------------------------------------------------------
+  // Once the tables equal the reference, these hold for the design as well.
+  // The row sum is checked as a balance of each step. The tables start empty
+  // and a record writes one bucket and at most one counter of each row, so a
+  // step whose changes add up to its increment keeps the sum equal to the
+  // total. A sum over every counter in every cycle is far too slow to solve.
+  logic [ROWS-1:0][TALLY_W-1:0] step_counter_delta;
+  logic [ROWS-1:0][TALLY_W-1:0] step_row_delta;
+  logic [ROWS-1:0][       63:0] step_lane_mask;
+  logic [TALLY_W-1:0]           step_vote_delta;
+  logic [TALLY_W-1:0]           step_old_vote;
+  logic [BANKS-1:0][KEYS-1:0][2:0] ref_owners;
+
+  always_comb begin
+    step_old_vote = '0;
+    for (int t = 0; t < T; t++) begin
+      if (w_table == TIDX_W'(t) && cur_valid[t]) begin
+        step_old_vote = TALLY_W'(cur_vp[t]);
+      end
+    end
+    step_vote_delta = TALLY_W'(w_vp) - step_old_vote;
+
+    for (int r = 0; r < ROWS; r++) begin
+      step_lane_mask[r] = counter_put('0, op_count_mode, l_index[r][2:0], 16'hFFFF);
+      if (l_update) begin
+        step_counter_delta[r] = TALLY_W'(counter_get(l_new_word[r], op_count_mode, l_index[r][2:0]))
+                                - TALLY_W'(counter_get(l_word[r], op_count_mode, l_index[r][2:0]))
+                                + l_lost[r];
+      end else begin
+        step_counter_delta[r] = '0;
+      end
+      if (op_count_mode) begin
+        step_row_delta[r] = TALLY_W'({step_counter_delta[r], 6'd0})
+                            - (l_update ? TALLY_W'(l_rounding) : '0) + step_vote_delta;
+      end else begin
+        step_row_delta[r] = step_counter_delta[r] + step_vote_delta;
+      end
+    end
+
+    for (int b = 0; b < BANKS; b++) begin
+      ref_owners[b] = '0;
+      for (int t = 0; t < T; t++) begin
+        for (int i = 0; i < B; i++) begin
+          if (ref_valid[b][t][i]) begin
+            ref_owners[b][ref_kid[b][t][i]] = ref_owners[b][ref_kid[b][t][i]] + 3'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // row balance and single ownership
+  always_comb begin
+    if (CHECK_TABLES != 0 && op_record) begin
+      for (int r = 0; r < ROWS; r++) begin
+        assert ((l_new_word[r] & ~step_lane_mask[r]) == (l_word[r] & ~step_lane_mask[r]));
+        assert (step_row_delta[r] == TALLY_W'(op_increment));
+      end
+    end
+    if (CHECK_TABLES != 0) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int k = 0; k < KEYS; k++) begin
+          assert (ref_owners[b][k] <= 3'd1);
+        end
+      end
     end
   end
 

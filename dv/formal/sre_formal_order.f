@@ -5,6 +5,7 @@
 +incdir+.
 sre_ram_1r1w.v
 sre_fifo.v
+sre_fifo_ram.v
 sre_skid_buffer.v
 sre_ingress.v
 sre_hash.v

@@ -2,22 +2,26 @@
 # sre_formal_order.sby : query order tasks of sre_top
 # =============================================================================
 [tasks]
+order_prove
 order
 order_cover
 
 [options]
+order_prove: mode prove
+order_prove: depth 20
 order: mode bmc
+order: depth 40
 order_cover: mode cover
-depth 40
-
-order: timeout 1500
-order_cover: timeout 1500
+order_cover: depth 64
+timeout 1500
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -f sre_formal_order.f
+order_prove: read_slang -f sre_formal_order.f -G TAG_BITS=2 -G FULL_PAYLOAD=0 -G LEMMAS=1
+order:       read_slang -f sre_formal_order.f
+order_cover: read_slang -f sre_formal_order.f -G FULL_PAYLOAD=0
 prep -top sre_formal_order
 memory_map -formal
 opt_clean
@@ -26,6 +30,7 @@ opt_clean
 rtl/sre_defs.vh
 rtl/common/sre_ram_1r1w.v
 rtl/common/sre_fifo.v
+rtl/common/sre_fifo_ram.v
 rtl/common/sre_skid_buffer.v
 rtl/core/sre_ingress.v
 rtl/core/sre_hash.v
