@@ -443,8 +443,10 @@ for room after its handshake.
 
 The epoch number starts at zero after reset and increments at every swap. Its
 low bit is the active bank. Records and queries are stamped with the active
-bank at the merge, and every operation finishes in its stamped bank, with the
-key mode, count mode, λ and matrices of that bank's epoch.
+bank at the merge, up to two cycles after their handshake, and every operation
+finishes in its stamped bank, with the key mode, count mode, λ and matrices of
+that bank's epoch. A record or query accepted in the two cycles before a
+commit can therefore belong to either epoch.
 
 9.1 Initialization
 ------------------
@@ -481,9 +483,10 @@ epoch, whose old bank is never free then. Otherwise the request waits, the
 deferred-swap counter increments once for it, and the swap-pending status bit
 is set. Further requests while one waits are absorbed, neither counted nor
 queued. A waiting swap commits two cycles after the first cycle in which the
-other bank is free. The bank becomes free a few cycles after the write
-response of the completion record, or after the last word of a dropped epoch
-is cleared. That cycle is not fixed by this specification, so whether a
+other bank is free. The bank becomes free within 32 cycles after the write
+response of the completion record. A dropped epoch is cleared after its
+hand-over, and its bank becomes free within ``C/8 + 32`` cycles of the
+hand-over. The exact cycle is not fixed by this specification, so whether a
 request that meets it waits and is counted is free.
 
 At the commit the following happens in one cycle:
@@ -511,8 +514,10 @@ write that is held while a commit is being decided and its configuration
 loaded is carried out after that window and answered then. For a commit in
 cycle ``c`` the window is cycles ``c - 1`` and ``c``, so a shadow write due in
 either cycle is carried out in ``c + 1``. A swap that waits for its bank holds
-no write. A shadow write therefore lands either wholly before or wholly after
-the load. The commit samples the arm bit in the cycle before the commit cycle.
+no write while it waits. A shadow write therefore lands either wholly before or
+wholly after the load. The commit cycle of a waiting swap is not fixed, so
+whether a shadow or arm write carried out in the two cycles before it lands
+before or after the load is free. The commit samples the arm bit in the cycle before the commit cycle.
 A write that sets the arm bit in the commit cycle takes effect after the
 commit and stays set for the next commit.
 

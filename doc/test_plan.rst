@@ -170,6 +170,15 @@ small_vplus_saturation_packets  vplus_saturation_packets
 Every reduced-size test compares every response, slot and completion record
 with the model, as at the default size.
 
+The scoreboard places each commit of a top-level test in the cycle predicted from the timer,
+the swap commands and the completion response of the other bank, or seen
+through a held CLOSED read or the rise of ``irq``. Register writes are placed
+by their carry-out cycle and the hold window, and the generation is checked,
+not fitted. Only the commit cycle of a waiting swap, the epoch of a record or
+query accepted in the two cycles before a commit, and a shadow write in the
+two cycles before a waiting swap are taken from the design, within the bounds
+of the specification.
+
 3. Cover Points
 ===============
 

@@ -108,6 +108,7 @@ class sre_tb_env;
     sb                = new(rec_vif, qry_vif, rsp_vif, ctl);
     csr.scoreboard    = sb;
     sb.axil_vif       = axil_vif;
+    sb.axi_vif        = axi_vif;
     deferred_expected = 0;
   endfunction
 
@@ -163,6 +164,7 @@ class sre_tb_env;
     light_beats     = 2 * counters / 64;
     slot_beats      = heavy_beats + light_beats;
     sb.matrix_words = matrix_words;
+    sb.light_words  = light_words;
     sre_model_init(int'(tables), int'(depth), int'(counters));
     $display(
         "size: %0d sub-tables of %0d buckets, %0d light counters a row, %0d hash columns, slot of %0d beats",
@@ -292,7 +294,9 @@ class sre_tb_env;
     csr.write_ok(reg_comp_base_lo, comp_base[31:0]);
     csr.write_ok(reg_comp_base_hi, comp_base[63:32]);
     csr.write_ok(reg_ring_count, ring_count);
-    producer = 0;
+    producer      = 0;
+    sb.comp_base  = comp_base;
+    sb.ring_count = ring_count;
   endtask
 
   task write_matrix(sre_tb_matrix_t words);
@@ -436,6 +440,8 @@ class sre_tb_env;
     old_epoch = sb.epoch;
     csr.read_ok(reg_epoch, value);
     if (value != old_epoch) fail($sformatf("EPOCH reads %0d, expected %0d", value, old_epoch));
+    sb.last_commit = -1;
+    sb.last_export = export_enable;
     csr.write_ok(reg_ctrl, ctrl_enables() | ctrl_swap);
 
     waited = 0;
@@ -524,14 +530,16 @@ class sre_tb_env;
   // ---------------------------------------------------------------------------
   // From start_lazy on, the scoreboard holds its log and a background task
   // serves the interrupt. At each epoch-closed cause it reads the registers
-  // latched at the commit, places the boundary by the closed record total and
-  // the generation, checks the latched totals and the active configuration,
-  // and hands the closed epoch to the export check or counts it as dropped.
+  // latched at the commit and has the scoreboard place and check the commit,
+  // checks the latched totals and the active configuration, and hands the
+  // closed epoch to the export check or counts it as dropped.
   // At each export-done cause it checks the oldest pending export. Ports and
   // the register bus must be quiet when it starts.
   task start_lazy();
     wait_quiet(20000);
     wait_exports();
+    sb.held_commits.delete();
+    sb.irq_commit = -1;
     sb.lazy = 1'b1;
     csr.write_ok(reg_irq_enable,
                  irq_epoch_closed | irq_export_done | irq_data_error | irq_comp_error);
@@ -544,6 +552,7 @@ class sre_tb_env;
   task serve_epochs();
     int unsigned status;
     int unsigned idle_reads;
+    int unsigned closed_epoch;
     longint      rise;
     longint      last_clear;
     idle_reads = 0;
@@ -562,9 +571,12 @@ class sre_tb_env;
       end
       idle_reads = 0;
       if ((status & irq_epoch_closed) != 0) begin
-        // The rise of irq bounds the commit from above only when the commit
-        // alone raised it since the last clearing write.
-        sb.commit_bound = status == irq_epoch_closed && rise > last_clear ? rise : -1;
+        // The rise of irq trails the commit by two cycles only when the
+        // commit alone raised it since the last clearing write. CLOSED_EPOCH
+        // is read ahead of the clearing write, so that the read is held by
+        // the commit and shows its cycle.
+        sb.irq_commit = status == irq_epoch_closed && rise > last_clear ? rise - 2 : -1;
+        csr.read_ok(reg_closed_epoch, closed_epoch);
         csr.write_ok(reg_irq_status, irq_epoch_closed);
         last_clear = ctl.cycle;
         serve_commit();
@@ -628,7 +640,7 @@ class sre_tb_env;
 
     sb.place_commit(64'(closed_records), armed_seen, placed);
     placements.push_back(placed);
-    commit_cycles.push_back(cycle);
+    commit_cycles.push_back(placed.commit_cycle >= 0 ? placed.commit_cycle : cycle);
     commit_lengths.push_back(sb.active.epoch_length);
     commits_placed++;
     queries_moved += placed.queries_moved;
@@ -669,15 +681,18 @@ class sre_tb_env;
     generation             = sb.generation;
     epoch_matrix[sb.epoch] = sb.active.matrix;
     $display(
-        "[%0d] commit closing epoch %0d after %0d records: %0s, generation %0d, %0d writes near it (%0d placed before), %0d queries answered in the new epoch (earliest %0d cycles before irq rose)",
-        cycle, closed_epoch, closed_records, placed.armed ? "armed" : "not armed", sb.generation,
-        placed.ambiguous_writes, placed.writes_before, placed.queries_moved, placed.moved_lead);
+        "[%0d] commit closing epoch %0d after %0d records in cycle %0d (%0s), request in cycle %0d%0s: %0s, generation %0d, %0d writes near it (%0d placed before), %0d queries answered in the new epoch (earliest %0d cycles before it)",
+        cycle, closed_epoch, closed_records, placed.commit_cycle,
+        placed.commit_predicted ? "predicted" : placed.commit_exact ? "seen" : "unknown",
+        placed.request_cycle, placed.waited ? ", waited" : "",
+        placed.armed ? "armed" : "not armed", sb.generation, placed.ambiguous_writes,
+        placed.writes_before, placed.queries_moved, placed.moved_lead);
 
     // hand-over of the closed bank
     closed.epoch      = closed_epoch;
-    closed.light      = sb.light_enable;
+    closed.light      = placed.light_enable;
     closed.data_error = 1'b0;
-    if (sb.export_enable) begin
+    if (placed.export_enable) begin
       exported_expected++;
       pending_exports.push_back(closed);
       export_checking = 1'b1;

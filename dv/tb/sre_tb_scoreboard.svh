@@ -25,6 +25,13 @@ typedef struct {
   longint      last_before_cycle;
   longint      first_after_cycle;
   longint      moved_lead;
+  longint      request_cycle;
+  longint      commit_cycle;
+  bit          commit_exact;
+  bit          commit_predicted;
+  bit          waited;
+  bit          export_enable;
+  bit          light_enable;
 } sre_tb_placement_t;
 
 // -----------------------------------------------------------------------------
@@ -33,10 +40,11 @@ typedef struct {
 // Accepted records and queries and completed register writes are logged in
 // acceptance order (a record before a query of the same cycle). In eager mode
 // each entry goes to the reference model at once. In lazy mode the log is
-// held until the test places the next epoch boundary by the record total of
-// the closed epoch, so swaps that the design commits on its own can be
-// replayed in the right place. Each query's expected response joins a queue
-// that is compared bit for bit with the responses seen on m_axis_rsp.
+// held until the environment places the next commit, so swaps that the
+// design commits on its own are replayed in the cycle that the timer, the
+// swap commands and the export of the other bank give them. Each query's
+// expected response joins a queue that is compared bit for bit with the
+// responses seen on m_axis_rsp.
 class sre_tb_scoreboard;
   virtual sre_tb_stream_if #(384) rec_vif;
   virtual sre_tb_stream_if #(144) qry_vif;
@@ -71,82 +79,111 @@ class sre_tb_scoreboard;
   } epoch_stats_t;
 
 
-  bit                        lazy;
-  op_t                       log                   [$];
-  bit                [127:0] expected              [$];
-  bit                [127:0] seen                  [$];
-  epoch_stats_t              stats[int unsigned];
-  int unsigned               epoch;
+  bit                           lazy;
+  op_t                          log                   [$];
+  bit                   [127:0] expected              [$];
+  bit                   [127:0] seen                  [$];
+  epoch_stats_t                 stats[int unsigned];
+  int unsigned                  epoch;
 
   // expected response of every tag, kept for coverage counts of the tests
-  bit                [127:0] expected_of_tag[bit        [15:0]];
+  bit                   [127:0] expected_of_tag[bit        [15:0]];
 
-  longint                    records_accepted;
-  longint                    queries_accepted;
-  longint                    queries_fed;
-  longint                    responses_seen;
-  longint                    responses_checked;
-  longint                    responses_found;
-  longint                    responses_flagged;
-  longint                    csr_writes;
-  longint                    record_ready_low;
-  longint                    record_cycles;
-  int unsigned               errors;
-  int unsigned               max_errors                          = 10;
+  longint                       records_accepted;
+  longint                       queries_accepted;
+  longint                       queries_fed;
+  longint                       responses_seen;
+  longint                       responses_checked;
+  longint                       responses_found;
+  longint                       responses_flagged;
+  longint                       csr_writes;
+  longint                       record_ready_low;
+  longint                       record_cycles;
+  int unsigned                  errors;
+  int unsigned                  max_errors                          = 10;
 
   // matrix words of the design's size
-  int unsigned               matrix_words                        = 304;
+  int unsigned                  matrix_words                        = 304;
 
   // ---------------------------------------------------------------------------
   // Configuration mirror, driven by the logged register writes
   // ---------------------------------------------------------------------------
-  sre_tb_config_t            shadow;
-  sre_tb_config_t            active;
-  bit                        armed;
-  int unsigned               generation;
-  bit                        export_enable;
-  bit                        light_enable;
+  sre_tb_config_t               shadow;
+  sre_tb_config_t               active;
+  bit                           armed;
+  int unsigned                  generation;
+  bit                           export_enable;
+  bit                           light_enable;
 
-  // cycles either side of a boundary in which a register write may have
-  // landed before or after the commit
-  int unsigned               boundary_slack                      = 16;
+  // ---------------------------------------------------------------------------
+  // Commit timing
+  // ---------------------------------------------------------------------------
+  virtual sre_tb_axi_if         axi_vif;
+  bit                   [ 63:0] comp_base                           = '0;
+  int unsigned                  ring_count                          = 0;
+  int unsigned                  light_words                         = 8192;
 
-  // Latest rise of irq, and the rise that announced the commit being placed
-  // (-1 when unknown). The commit cycle is at or before that rise, so nothing
-  // taken from then on can belong to the closed epoch.
-  longint                    irq_rise_cycle                      = -1;
-  longint                    commit_bound                        = -1;
-  local bit                  irq_last;
+  // The bank of an export is free a few cycles after the completion response,
+  // and a dropped bank once its clear has swept every light word. Both are
+  // left open by the specification, so a request this close to either may
+  // find the bank free or not.
+  int unsigned                  free_margin                         = 32;
+
+  // a record or query is stamped up to this many cycles after its handshake
+  int unsigned                  stamp_delay                         = 2;
+
+  // commit that opened the current epoch, -1 when unknown
+  longint                       last_commit                         = -1;
+  bit                           last_export;
+  longint                       last_free_bound                     = -1;
+
+  // swap commands by the cycle they are carried out in
+  longint                       command_requests      [$];
+
+  // completion responses, and commits shown by a held CLOSED read
+  longint                       completion_responses  [$];
+  longint                       held_commits          [$];
+
+  // latest rise of irq, and the commit it shows (-1 when unknown)
+  longint                       irq_rise_cycle                      = -1;
+  longint                       irq_commit                          = -1;
+  local bit                     irq_last;
+
+  local bit                     completion_flags      [$];
+  local bit                     read_open;
+  local bit             [ 11:0] read_address;
+  local longint                 read_cycle;
+  local bit                     read_answered;
 
   // ---------------------------------------------------------------------------
   // Record rate window
   // ---------------------------------------------------------------------------
-  bit                        rate_on;
-  int unsigned               rate_need                           = 15;
-  longint                    rate_cycles;
-  longint                    rate_records;
-  longint                    rate_queries;
-  longint                    rate_gaps;
-  longint                    rate_lost;
-  longint                    rate_violations;
-  int unsigned               rate_worst;
-  local bit          [ 15:0] rate_history;
-  local int unsigned         rate_filled;
+  bit                           rate_on;
+  int unsigned                  rate_need                           = 15;
+  longint                       rate_cycles;
+  longint                       rate_records;
+  longint                       rate_queries;
+  longint                       rate_gaps;
+  longint                       rate_lost;
+  longint                       rate_violations;
+  int unsigned                  rate_worst;
+  local bit             [ 15:0] rate_history;
+  local int unsigned            rate_filled;
 
-  local longint              last_query_cycle                    = -1000;
-  local longint              last_fed_record_cycle;
-  local longint              op_number;
-  local bit                  rsp_waiting;
-  local bit                  in_reset;
-  local bit          [127:0] rsp_held;
+  local longint                 last_query_cycle                    = -1000;
+  local longint                 last_fed_record_cycle;
+  local longint                 op_number;
+  local bit                     rsp_waiting;
+  local bit                     in_reset;
+  local bit             [127:0] rsp_held;
 
   // register write seen on the bus, logged at its address and data handshake
-  local bit                  aw_taken;
-  local bit                  w_taken;
-  local bit          [ 11:0] aw_address;
-  local bit          [ 31:0] w_data;
-  local bit                  write_logged;
-  local longint              write_number;
+  local bit                     aw_taken;
+  local bit                     w_taken;
+  local bit             [ 11:0] aw_address;
+  local bit             [ 31:0] w_data;
+  local bit                     write_logged;
+  local longint                 write_number;
 
   function new(virtual sre_tb_stream_if #(384) rec_vif, virtual sre_tb_stream_if #(144) qry_vif,
                virtual sre_tb_stream_if #(128) rsp_vif, virtual sre_tb_ctl_if ctl);
@@ -174,7 +211,12 @@ class sre_tb_scoreboard;
     seen.delete();
     stats.delete();
     expected_of_tag.delete();
-    epoch = 0;
+    command_requests.delete();
+    completion_responses.delete();
+    held_commits.delete();
+    epoch       = 0;
+    last_commit = -1;
+    irq_commit  = -1;
     config_reset();
     start_epoch(key_mode, count_mode);
   endfunction
@@ -317,44 +359,62 @@ class sre_tb_scoreboard;
   // ---------------------------------------------------------------------------
   // Lazy placement of a commit
   // ---------------------------------------------------------------------------
-  // Places the swap after the closed epoch's last record. A query between that
-  // record and the next one goes to the epoch named by its response, so the
-  // task waits for that response. A register write logged within
-  // boundary_slack cycles of the boundary may have landed on either side. It
-  // is put where the design's evidence says (armed_seen is 1 when the
-  // generation moved at the commit, 0 when it did not, -1 when unknown),
-  // keeping the writes in order and as close to their logged cycles as
-  // possible.
+  // The commit cycle is predicted from the epoch's first swap request and the
+  // state of the other bank, and checked against the cycle that a held CLOSED
+  // read or the rise of irq shows. Register writes are placed by the cycle in
+  // which they were carried out. The design's record total and response
+  // epochs decide only for records and queries stamped within stamp_delay
+  // cycles of the commit, and the generation (armed_seen, -1 when unknown)
+  // decides only for a shadow write that meets a waiting swap or a commit
+  // whose cycle is unknown.
   task place_commit(longint unsigned closed_records, int armed_seen,
                     output sre_tb_placement_t placed);
-    op_t         held_writes    [$];
-    op_t         moved_queries  [$];
+    op_t         writes       [$];
+    op_t         moved_queries[$];
     op_t         op;
+    int          side         [$];
     int          last_old;
     int          first_new;
     int          answered;
-    bit          past_first_new;
-    longint      old_cycle;
-    longint      new_cycle;
-    longint      count;
     int          index;
+    int          first_free;
+    int          last_fixed;
     int          split;
     int          best;
-    bit          state;
+    int          bank;
+    longint      count;
+    longint      old_cycle;
+    longint      new_cycle;
+    longint      request;
+    longint      observed;
+    longint      commit;
+    longint      low;
+    longint      high;
+    longint      horizon;
+    longint      free_from;
+    longint      free_by;
+    bit          waited;
     int unsigned old_epoch;
 
-    old_epoch               = epoch;
-    placed.closed_epoch     = old_epoch;
-    placed.ambiguous_writes = 0;
-    placed.writes_before    = 0;
-    placed.queries_moved    = 0;
-    placed.queries_kept     = 0;
-    placed.explained        = 1'b1;
-    placed.moved_lead       = -1;
+    old_epoch                = epoch;
+    placed.closed_epoch      = old_epoch;
+    placed.ambiguous_writes  = 0;
+    placed.writes_before     = 0;
+    placed.queries_moved     = 0;
+    placed.queries_kept      = 0;
+    placed.explained         = 1'b1;
+    placed.moved_lead        = -1;
+    placed.request_cycle     = -1;
+    placed.commit_cycle      = -1;
+    placed.commit_exact      = 1'b0;
+    placed.commit_predicted  = 1'b0;
+    placed.waited            = 1'b0;
+    placed.last_before_cycle = -1;
+    placed.first_after_cycle = -1;
 
     // last record of the closed epoch and first record of the next
-    count                   = longint'(stats[epoch].records);
-    last_old                = -1;
+    count                    = longint'(stats[epoch].records);
+    last_old                 = -1;
     if (count > longint'(closed_records))
       fail($sformatf(
            "epoch %0d closed after %0d records, %0d already given to the model",
@@ -377,118 +437,318 @@ class sre_tb_scoreboard;
         break;
       end
     old_cycle = last_old >= 0 ? log[last_old].cycle : last_fed_record_cycle;
-    new_cycle = first_new >= 0 ? log[first_new].cycle : ctl.cycle;
-    if (commit_bound >= 0 && last_old >= 0 && old_cycle >= commit_bound)
-      fail($sformatf(
-           "record taken in cycle %0d counted in epoch %0d, whose commit raised irq in cycle %0d",
-           old_cycle,
-           epoch,
-           commit_bound
-           ));
+    new_cycle = first_new >= 0 ? log[first_new].cycle : -1;
 
-    // closed epoch, writes near the boundary held back
-    for (index = 0; index <= last_old; index++) begin
-      op = log.pop_front();
-      if (op.kind == OP_CSR && op.cycle + longint'(boundary_slack) >= old_cycle)
-        held_writes.push_back(op);
-      else feed(op);
+    // first request of the epoch
+    request   = -1;
+    if (last_commit >= 0) begin
+      if (active.epoch_length > 2) request = last_commit + longint'(active.epoch_length) - 2;
+      else if (active.epoch_length != 0) request = last_commit;
+      while (command_requests.size() > 0 && command_requests[0] < last_commit)
+      void'(command_requests.pop_front());
+      if (command_requests.size() > 0 && (request < 0 || command_requests[0] < request))
+        request = command_requests[0];
+      if (request < 0)
+        fail($sformatf(
+             "epoch %0d opened in cycle %0d closed without a timer or command request",
+             old_epoch,
+             last_commit
+             ));
+    end
+    placed.request_cycle = request;
+
+    // other bank: 0 busy at the request, 1 free, -1 either
+    free_from = -1;
+    free_by = -1;
+    if (last_commit >= 0) begin
+      if (last_export) begin
+        free_from = ctl.cycle + 1;
+        foreach (completion_responses[i])
+        if (completion_responses[i] > last_commit + 16) begin
+          free_from = completion_responses[i] + 1;
+          free_by   = completion_responses[i] + longint'(free_margin);
+          break;
+        end
+      end else begin
+        free_from = last_commit + 17;
+        free_by   = last_commit + 16 + longint'(light_words) + longint'(free_margin);
+      end
+    end
+    bank = -1;
+    if (request >= 0 && free_from >= 0) begin
+      if (request < free_from) bank = 0;
+      else if (free_by >= 0 && request >= free_by) bank = 1;
     end
 
-    // entries up to the next record and writes just after it
-    index = 0;
-    past_first_new = 1'b0;
+    // commit cycle, seen or predicted
+    observed = -1;
+    if (held_commits.size() > 0) observed = held_commits[held_commits.size()-1];
+    if (irq_commit >= 0) begin
+      if (observed >= 0 && irq_commit != observed)
+        fail($sformatf(
+             "irq rose in cycle %0d for the commit that a held CLOSED read places in cycle %0d",
+             irq_commit + 2,
+             observed
+             ));
+      if (observed < 0) observed = irq_commit;
+    end
+    if (observed >= 0 && last_commit >= 0 && observed <= last_commit) begin
+      fail($sformatf(
+           "commit closing epoch %0d seen in cycle %0d, not after the commit in cycle %0d",
+           old_epoch,
+           observed,
+           last_commit
+           ));
+      observed = -1;
+    end
+    commit = -1;
+    waited = 1'b0;
+    if (observed >= 0) begin
+      commit = observed;
+      if (request >= 0) begin
+        waited = commit != request + 2;
+        if (commit < request + 2)
+          fail($sformatf(
+               "commit closing epoch %0d in cycle %0d, before its request in cycle %0d plus two",
+               old_epoch,
+               commit,
+               request
+               ));
+        else if (bank == 1 && waited)
+          fail($sformatf(
+               "request in cycle %0d found the other bank free (completion answered in cycle %0d) and committed in cycle %0d, expected %0d",
+               request,
+               free_from - 1,
+               commit,
+               request + 2
+               ));
+        else if (bank == 0 && !waited)
+          fail($sformatf(
+               "request in cycle %0d committed in cycle %0d while the other bank was busy until at least cycle %0d",
+               request,
+               commit,
+               free_from
+               ));
+        else if (waited && commit < free_from + 2)
+          fail($sformatf(
+               "waiting swap committed in cycle %0d, before the other bank could be free in cycle %0d",
+               commit,
+               free_from
+               ));
+        else if (waited && free_by >= 0 && commit > (request < free_by ? free_by : request + 1) + 2)
+          fail($sformatf(
+               "waiting swap requested in cycle %0d committed in cycle %0d, the other bank was free by cycle %0d",
+               request,
+               commit,
+               free_by
+               ));
+      end
+    end else if (bank == 1) begin
+      commit = request + 2;
+      placed.commit_predicted = 1'b1;
+    end
+
+    // bounds of an unknown commit cycle
+    if (commit >= 0) begin
+      low  = commit;
+      high = commit;
+    end else begin
+      low  = old_cycle + 1;
+      high = new_cycle >= 0 ? new_cycle + longint'(stamp_delay) : ctl.cycle;
+      if (request >= 0 && low < request + 2) low = request + 2;
+      if (request >= 0 && free_from >= 0 && low < free_from + 2 && bank == 0) low = free_from + 2;
+      if (request >= 0 && free_by >= 0 && high > (request < free_by ? free_by : request + 1) + 2)
+        high = (request < free_by ? free_by : request + 1) + 2;
+    end
+    placed.commit_cycle = commit;
+    placed.commit_exact = commit >= 0;
+    placed.waited       = waited;
+
+    // records stamped on the right side of the commit
+    if (commit >= 0 && old_cycle >= commit)
+      fail($sformatf(
+           "record taken in cycle %0d counted in epoch %0d, which closed in cycle %0d",
+           old_cycle,
+           old_epoch,
+           commit
+           ));
+    if (commit >= 0 && new_cycle >= 0 && new_cycle + longint'(stamp_delay) < commit)
+      fail($sformatf(
+           "record taken in cycle %0d counted in epoch %0d, which opened in cycle %0d",
+           new_cycle,
+           old_epoch + 1,
+           commit
+           ));
+
+    // writes that may have been carried out before the commit
+    horizon = high + 2;
+    index   = 0;
     while (index < log.size()) begin
-      op = log[index];
-      if (op.kind == OP_RECORD) begin
-        if (op.cycle > new_cycle + longint'(boundary_slack)) break;
-        past_first_new = 1'b1;
-        index++;
-      end else if (op.kind == OP_CSR) begin
-        if (op.cycle > new_cycle + longint'(boundary_slack)) break;
-        held_writes.push_back(op);
+      if (log[index].cycle > horizon) break;
+      if (log[index].kind == OP_CSR) begin
+        writes.push_back(log[index]);
         log.delete(index);
-      end else if (op.kind == OP_QUERY && !past_first_new) begin
-        wait_response(queries_fed + longint'(moved_queries.size()), answered);
-        if (answered == int'(old_epoch) && moved_queries.size() == 0) begin
-          if (commit_bound >= 0 && op.cycle >= commit_bound)
-            fail($sformatf(
-                 "query tag %04h taken in cycle %0d answered in epoch %0d, whose commit raised irq in cycle %0d",
-                 op.data[143:128],
-                 op.cycle,
-                 old_epoch,
-                 commit_bound
-                 ));
-          feed(op);
-          placed.queries_kept++;
-        end else begin
-          if (commit_bound >= 0 && placed.moved_lead < 0)
-            placed.moved_lead = commit_bound - op.cycle;
-          if (answered != int'(old_epoch + 1))
-            fail($sformatf(
-                 "query tag %04h around the commit closing epoch %0d answered in epoch %0d",
-                 op.data[143:128],
-                 old_epoch,
-                 answered
-                 ));
-          moved_queries.push_back(op);
-        end
-        log.delete(index);
+        if (last_old >= index) last_old--;
+        if (first_new > index) first_new--;
       end else begin
         index++;
       end
     end
+    foreach (writes[i]) begin
+      side.push_back(write_side(writes[i], low, waited || commit < 0) == write_side(
+                     writes[i], high, waited || commit < 0) ? write_side(
+                     writes[i], low, waited || commit < 0) : -1);
+      if (writes[i].cycle + 2 + 16 >= low && writes[i].cycle + 2 <= high + 16)
+        placed.ambiguous_writes++;
+    end
 
-    // writes on either side of the commit
-    placed.ambiguous_writes = held_writes.size();
-    split = 0;
-    foreach (held_writes[i]) if (held_writes[i].cycle <= old_cycle + 1) split = i + 1;
-    if (armed_seen >= 0) begin
-      best = -1;
-      for (int distance = 0; distance <= held_writes.size() && best < 0; distance++) begin
-        for (int sign = 0; sign < 2 && best < 0; sign++) begin
-          int candidate;
-          candidate = sign == 0 ? split - distance : split + distance;
-          if (candidate < 0 || candidate > held_writes.size()) continue;
-          state = armed_after(held_writes, candidate);
-          if (state == armed_seen[0]) best = candidate;
-        end
+    // closed epoch
+    for (index = 0; index <= last_old; index++) feed(log.pop_front());
+
+    // queries between the epochs' records, by the epoch that answered them
+    index = 0;
+    while (index < log.size() && log[index].kind != OP_RECORD) begin
+      op = log[index];
+      if (op.kind != OP_QUERY) begin
+        index++;
+        continue;
       end
+      wait_response(queries_fed + longint'(moved_queries.size()), answered);
+      if (answered == int'(old_epoch) && moved_queries.size() == 0) begin
+        if (commit >= 0 && op.cycle >= commit)
+          fail($sformatf(
+               "query tag %04h taken in cycle %0d answered in epoch %0d, which closed in cycle %0d",
+               op.data[143:128],
+               op.cycle,
+               old_epoch,
+               commit
+               ));
+        feed(op);
+        placed.queries_kept++;
+      end else begin
+        if (placed.moved_lead < 0) placed.moved_lead = high - op.cycle;
+        if (answered != int'(old_epoch + 1))
+          fail($sformatf(
+               "query tag %04h around the commit closing epoch %0d answered in epoch %0d",
+               op.data[143:128],
+               old_epoch,
+               answered
+               ));
+        else if (commit >= 0 && op.cycle + longint'(stamp_delay) < commit)
+          fail($sformatf(
+               "query tag %04h taken in cycle %0d answered in epoch %0d, which opened in cycle %0d",
+               op.data[143:128],
+               op.cycle,
+               old_epoch + 1,
+               commit
+               ));
+        moved_queries.push_back(op);
+      end
+      log.delete(index);
+    end
+
+    // writes before the commit, and the arm bit they leave
+    first_free = 0;
+    last_fixed = writes.size();
+    foreach (side[i]) begin
+      if (side[i] == 1) first_free = i + 1;
+      if (side[i] == 0 && last_fixed == writes.size()) last_fixed = i;
+    end
+    if (first_free > last_fixed) begin
+      fail($sformatf(
+           "writes around the commit closing epoch %0d were carried out out of order", old_epoch));
+      last_fixed = first_free;
+    end
+    split = first_free;
+    if (armed_seen >= 0 && armed_after(writes, split) != armed_seen[0]) begin
+      best = -1;
+      for (int candidate = first_free; candidate <= last_fixed && best < 0; candidate++)
+      if (armed_after(writes, candidate) == armed_seen[0]) best = candidate;
       if (best < 0) begin
         placed.explained = 1'b0;
         fail($sformatf(
-             "commit closing epoch %0d was %0s, which no order of the %0d writes around it explains",
+             "commit closing epoch %0d in cycle %0s was %0s, but the writes carried out before it leave the arm bit %0s",
              old_epoch,
+             commit >= 0 ? $sformatf(
+                 "%0d", commit
+             ) : $sformatf(
+                 "%0d to %0d", low, high
+             ),
              armed_seen != 0 ? "armed" : "not armed",
-             held_writes.size()
+             armed_seen != 0 ? "clear" : "set"
              ));
       end else begin
         split = best;
       end
     end
     placed.writes_before     = split;
-    placed.last_before_cycle = split > 0 ? held_writes[split-1].cycle : -1;
-    placed.first_after_cycle = split < held_writes.size() ? held_writes[split].cycle : -1;
-    for (int i = 0; i < split; i++) feed(held_writes[i]);
+    placed.last_before_cycle = split > 0 ? writes[split-1].cycle : -1;
+    placed.first_after_cycle = split < writes.size() ? writes[split].cycle : -1;
+    for (int i = 0; i < split; i++) feed(writes[i]);
+
+    // commit, then the new epoch's boundary queries and later writes
     placed.armed = armed;
     op.kind      = OP_SWAP;
     op.key_mode  = -1;
     feed(op);
     foreach (moved_queries[i]) feed(moved_queries[i]);
     placed.queries_moved = moved_queries.size();
-    for (int i = split; i < held_writes.size(); i++) feed(held_writes[i]);
-    commit_bound = -1;
+    for (int i = writes.size() - 1; i >= split; i--) log.push_front(writes[i]);
+
+    // Writes carried out up to the hand-over, 16 cycles after the commit, go
+    // to the model now. The next commit waits for the hand-over bank, so none
+    // of them can belong to it, and the enables are then those of the
+    // hand-over.
+    while (ctl.cycle < high + 16) @(posedge ctl.clk);
+    index = 0;
+    while (index < log.size())
+      if (log[index].kind == OP_CSR && log[index].cycle + 2 < high + 16) begin
+        feed(log[index]);
+        log.delete(index);
+      end else begin
+        index++;
+      end
+    placed.export_enable = export_enable;
+    placed.light_enable = light_enable;
+
+    // the new epoch starts from this commit
+    last_commit = commit;
+    last_export = placed.export_enable;
+    while (command_requests.size() > 0 && command_requests[0] < high)
+      void'(command_requests.pop_front());
+    held_commits.delete();
+    irq_commit = -1;
   endtask
 
-  // arm bit at the commit with the first count held writes before it
+  // Side of the commit in cycle c on which a write lands: 1 before, 0 after,
+  // -1 either. A shadow write due in c - 1 or c is held to c + 1, except by a
+  // swap that waited. The arm bit is sampled in c - 1, ahead of a write
+  // carried out in that cycle.
+  local function int write_side(op_t op, longint commit, bit waited);
+    longint done;
+    done = op.cycle + 2;
+    if (shadow_address(op.address)) begin
+      if (done <= commit - 2) return 1;
+      if (done >= commit + 1) return 0;
+      return waited ? -1 : 0;
+    end
+    if (op.address == reg_ctrl) return done <= commit - 2 ? 1 : 0;
+    return done < commit ? 1 : 0;
+  endfunction
+
+  local function bit shadow_address(int unsigned address);
+    return address == reg_cfg_mode || address == reg_cfg_epoch_len ||
+        (address >= reg_matrix_base && address < reg_matrix_base + 4 * matrix_words);
+  endfunction
+
+  // arm bit at the commit with the first count writes before it
   local function bit armed_after(op_t writes[$], int count);
     bit state;
     state = armed;
     for (int i = 0; i < count; i++) begin
       if (writes[i].address == reg_ctrl) begin
         if ((writes[i].data[31:0] & ctrl_arm) != 0) state = 1'b1;
-      end else if (writes[i].address == reg_cfg_mode || writes[i].address == reg_cfg_epoch_len ||
-                   (writes[i].address >= reg_matrix_base &&
-                    writes[i].address < reg_matrix_base + 4 * matrix_words)) begin
+      end else if (shadow_address(writes[i].address)) begin
         state = 1'b0;
       end
     end
@@ -621,6 +881,8 @@ class sre_tb_scoreboard;
         aw_taken = 1'b0;
         w_taken = 1'b0;
         write_logged = 1'b0;
+        read_open = 1'b0;
+        completion_flags.delete();
         continue;
       end
       in_reset = 1'b0;
@@ -670,9 +932,54 @@ class sre_tb_scoreboard;
       if (rate_on) rate_sample(record_taken, query_taken);
       if (ctl.irq === 1'b1 && !irq_last) irq_rise_cycle = ctl.cycle;
       irq_last = ctl.irq === 1'b1;
-      if (axil_vif != null) watch_writes();
+      if (axil_vif != null) begin
+        watch_writes();
+        watch_closed_reads();
+      end
+      if (axi_vif != null) watch_completions();
     end
   endtask
+
+  // A CLOSED read due in a commit cycle c or in the 16 cycles after it is
+  // answered in c + 18, which gives the exact cycle of the commit.
+  local function void watch_closed_reads();
+    if (read_open && axil_vif.rvalid) begin
+      longint commit;
+      read_open = 1'b0;
+      if (ctl.cycle != read_cycle + 2) begin
+        commit = ctl.cycle - 18;
+        if (read_cycle + 1 < commit || read_cycle + 1 > commit + 16)
+          fail($sformatf(
+               "CLOSED register 0x%03h taken in cycle %0d answered in cycle %0d",
+               read_address,
+               read_cycle,
+               ctl.cycle
+               ));
+        else begin
+          held_commits.push_back(commit);
+          if (!lazy) last_commit = commit;
+        end
+      end
+    end
+    if (axil_vif.arvalid && axil_vif.arready && axil_vif.araddr >= 12'(reg_closed_epoch) &&
+        axil_vif.araddr <= 12'(reg_closed_bytes_hi)) begin
+      read_open    = 1'b1;
+      read_address = axil_vif.araddr;
+      read_cycle   = ctl.cycle;
+    end
+  endfunction
+
+  // response cycle of every completion record, by the order of the addresses
+  local function void watch_completions();
+    if (axi_vif.awvalid && axi_vif.awready)
+      completion_flags.push_back(
+          axi_vif.awaddr >= comp_base && axi_vif.awaddr < comp_base + 64 * 64'(ring_count));
+    if (axi_vif.bvalid && axi_vif.bready && completion_flags.size() > 0)
+      if (completion_flags.pop_front()) begin
+        completion_responses.push_back(ctl.cycle);
+        if (completion_responses.size() > 64) void'(completion_responses.pop_front());
+      end
+  endfunction
 
   // In lazy mode a register write is logged in the cycle its address and data
   // have both been taken, which is where it lands. A write answered with an
@@ -696,6 +1003,8 @@ class sre_tb_scoreboard;
         op.data      = 384'(w_data);
         write_number = op_number;
         write_logged = 1'b1;
+        if (op.address == reg_ctrl && (w_data & ctrl_swap) != 0)
+          command_requests.push_back(ctl.cycle + 2);
         append(op);
       end
     end
