@@ -88,13 +88,13 @@ module tb_top #(
   // Bucket i of a sub-table sits in tile row i / 128 at address i % 128, and
   // tile column c holds bits 64c + 63 to 64c. The word is written at the
   // falling edge, away from the design's own writes.
+  initial ctl.preload_valid = 1'b0;
+
+`ifndef SRE_GATE_NETLIST
   localparam int TILE_DEPTH = 128;
   localparam int TILE_ROWS = (HEAVY_DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int TILE_COLUMNS = 4;
 
-  initial ctl.preload_valid = 1'b0;
-
-`ifndef SRE_GATE_NETLIST
   // the bound heavy checker mirrors every bucket write at the RAM ports, so
   // it takes the preloaded word as well
   always @(negedge clk)
