@@ -286,30 +286,38 @@ seconds of single runs with two tasks at a time on a machine shared with
 other jobs at a load average of 10 to 15 on 8 cores. A run of the core tasks
 took 25 minutes this way.
 
-====================  =====  =================================================  ======
-Task                  Depth  Stimulus and checks                                Time
-====================  =====  =================================================  ======
-core_packet           26     Up to two free operations in packet mode,          558
-                             operation checks
-core_bytes            26     The same in byte mode, with the rounding carried   617
-core_reinstall        29     The DD-1 shape (F evicted by G and back behind     439
-                             it) in packet mode with free lengths, λ and
-                             indices, operation and table checks
-core_evict_bytes      29     F, H and G on shared buckets, then queries of F    526
-                             and G, in byte mode, operation and table checks
-core_evict_query      29     A query for a key evicted by the record just       128
-                             ahead of it, operation checks
-core_cover            32     The cover statements of the core harness, both     36
-                             count modes
-core_reinstall_cover  29     Cover of the DD-1 re-install                       19
-order_prove           20     Query order by k-induction (closes at 15),         46
-                             two-bit tags
-order                 40     Query order at full tag width, whole stalled beat  246
-                             held, epochs never go back
-order_cover           64     Cover of 2, 3 and 4 held queries, the second       246
-                             tracked query answered after the first, a
-                             31-cycle wait and a new epoch
-====================  =====  =================================================  ======
+======================  =====  =================================================  ======
+Task                    Depth  Stimulus and checks                                Time
+======================  =====  =================================================  ======
+core_packet             26     Up to two free operations in packet mode,          558
+                               operation checks
+core_bytes              26     The same in byte mode. No light update is          617
+                               reached, so rounding is never compared
+core_reinstall          29     The DD-1 shape (F evicted by G and back behind     439
+                               it) in packet mode with free lengths, λ and
+                               indices, operation and table checks
+core_evict_bytes        29     F, H and G on shared buckets, then queries of F    526
+                               and G, in byte mode, operation and table checks
+core_evict_query        29     A query for a key evicted by the record just       128
+                               ahead of it, operation checks
+core_cover              32     The cover statements of the core harness, both     36
+                               count modes
+core_reinstall_cover    29     Cover of the DD-1 re-install                       19
+core_packet_cover       26     At the parameters of core_packet, a compared       24
+                               response for the tracked key, found
+core_bytes_cover        26     The same in byte mode, and a compared light        26
+                               update with rounding, which is unreached, so the
+                               task fails and is left out of ``make formal``
+core_evict_query_cover  29     At the parameters of core_evict_query, the         13
+                               compared response for the evicted tracked key
+order_prove             20     Query order by k-induction (closes at 15),         46
+                               two-bit tags
+order                   40     Query order at full tag width, whole stalled beat  246
+                               held, epochs never go back
+order_cover             64     Cover of 2, 3 and 4 held queries, the second       246
+                               tracked query answered after the first, a
+                               31-cycle wait and a new epoch
+======================  =====  =================================================  ======
 
 The table checks are solved by bitwuzla, which handles the 128-bit key fields
 far faster than yices. All other tasks use yices.
@@ -326,9 +334,11 @@ The proofs leave the following out.
 - Vote+ stays below 2^18 within these depths, so every proof covers the
   unsaturated vote+ range only, and the 41-bit eviction compare of DR-6 is
   exercised only with the small products reachable there.
-- No free run in CI reaches an eviction. core_packet, core_bytes and
-  core_evict_query have no cover task at their own parameters, so it is not
-  shown that they reach a compared query result within their depth.
+- No free run in CI reaches an eviction. core_bytes_cover shows that
+  core_bytes never reaches a light update with two operations, so the units
+  and the rounding of byte-mode light updates are compared in CI only by
+  core_evict_bytes. Three operations reach one, at a cost that keeps that
+  task out of CI.
 - The order harness gives every record the same key with zero matrices, so
   every record hits one bucket set. Export stays disabled, the only AXI4-Lite
   traffic is swap writes, and the only reset is at the start. order_prove

@@ -18,22 +18,30 @@ FORMAL_CORE_DEPS := $(FORMAL_CORE_SBY) dv/formal/sre_formal_core.sv dv/formal/sr
 FORMAL_ORDER_DEPS := $(FORMAL_ORDER_SBY) dv/formal/sre_formal_order.sv \
                      dv/formal/sre_formal_order.f $(RTL_SOURCES) $(HEADERS)
 
-FORMAL_CORE_CI    := packet bytes reinstall evict_query evict_bytes cover reinstall_cover
+FORMAL_CORE_CI    := packet bytes reinstall evict_query evict_bytes cover reinstall_cover \
+                     packet_cover bytes_cover evict_query_cover
 FORMAL_CORE_DEEP  := packet3 prefixed mixed packet_tables bytes_tables reinstall_bytes one_bucket \
                      state state_bytes state_cover
 
+# Tasks that fail on the current design, listed in the README as known
+# issues. make formal leaves them out, and each still runs by its own target.
+FORMAL_KNOWN_FAIL := core_bytes_cover
+
 # longest first, so the four job slots stay busy
-FORMAL_CI_TASKS   := core_packet core_bytes core_reinstall order core_evict_bytes core_evict_query \
-                     core_cover core_reinstall_cover order_cover order_prove
+FORMAL_ALL_CI     := core_packet core_bytes core_reinstall order core_evict_bytes core_evict_query \
+                     core_cover core_reinstall_cover core_packet_cover core_bytes_cover \
+                     core_evict_query_cover order_cover order_prove
+FORMAL_CI_TASKS   := $(filter-out $(FORMAL_KNOWN_FAIL),$(FORMAL_ALL_CI))
 FORMAL_DEEP_TASKS := $(addprefix core_,$(FORMAL_CORE_DEEP))
 
 .PHONY: formal formal-deep formal-tasks formal-deep-tasks
-.PHONY: $(addprefix formal-,$(FORMAL_CI_TASKS) $(FORMAL_DEEP_TASKS))
+.PHONY: $(addprefix formal-,$(FORMAL_ALL_CI) $(FORMAL_DEEP_TASKS))
 
 formal:
 	@$(call need,$(SBY))
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) formal-tasks
 	@echo "formal: passed $(FORMAL_CI_TASKS)"
+	@echo "formal: left out as known failures: $(FORMAL_KNOWN_FAIL)"
 
 formal-deep:
 	@$(call need,$(SBY))

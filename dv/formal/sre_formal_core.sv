@@ -13,6 +13,7 @@ module sre_formal_core #(
     parameter int LAST_OP_STEP   = 30,
     parameter int MAX_OPS        = 255,
     parameter int READBACK_COVER = 0,
+    parameter int RESULT_COVER   = 0,
     parameter int CHECK_OPS      = 1,
     parameter int CHECK_TABLES   = 1,
     // the first read-back falls at least SRE_DRAIN_CYCLES after the stamp of
@@ -908,6 +909,7 @@ module sre_formal_core #(
   logic [CREDITS-1:0][     EST_W-1:0] rsp_ghost_reg;
   logic [CREDITS-1:0]                 rsp_tracked_reg;
   logic [CREDITS-1:0]                 rsp_reinstalled_reg;
+  logic [CREDITS-1:0]                 rsp_evicted_reg;
   logic [        1:0]                 rsp_head_reg;
   logic [        1:0]                 rsp_tail_reg;
 
@@ -942,6 +944,7 @@ module sre_formal_core #(
       rsp_ghost_reg[rsp_tail_reg]       <= ref_ghost[op_bank];
       rsp_tracked_reg[rsp_tail_reg]     <= op_kid == 2'd0;
       rsp_reinstalled_reg[rsp_tail_reg] <= ref_reinstalled0[op_bank];
+      rsp_evicted_reg[rsp_tail_reg]     <= ref_evicted0[op_bank];
       rsp_tail_reg                      <= rsp_tail_reg + 2'd1;
     end
     if (rsp_pop) begin
@@ -1326,6 +1329,9 @@ module sre_formal_core #(
   logic record_after_eviction;
   logic query_after_eviction;
   logic reinstalled_answer;
+  logic found_answer;
+  logic evicted_answer;
+  logic rounded_update;
 
   assign record_after_eviction = op_record && prev_evict_reg && prev_bank_reg == op_bank
                                  && prev_evicted_kid_reg == op_kid;
@@ -1334,8 +1340,27 @@ module sre_formal_core #(
   assign reinstalled_answer    = rsp_pop && rsp_tracked_reg[rsp_head_reg]
                                  && rsp_reinstalled_reg[rsp_head_reg];
 
+  // results at the point where the harness compares them
+  assign found_answer          = rst_n && rsp_valid && rsp_tracked_reg[rsp_head_reg]
+                                 && rsp_head[`SRE_RSP_FOUND_BIT];
+  assign evicted_answer        = rst_n && rsp_valid && rsp_tracked_reg[rsp_head_reg]
+                                 && rsp_evicted_reg[rsp_head_reg];
+  assign rounded_update        = rst_n && lop_expect.valid && !lop_expect.query
+                                 && lop_expect.update && lop_expect.rounding != '0;
+
+  // The result covers replace the others, which cannot all be reached at the
+  // parameters of the proof tasks they stand beside.
   always_comb begin
-    if (SHAPE == 0) begin
+    if (RESULT_COVER != 0) begin
+      if (SHAPE == 0) begin
+        cover (found_answer);
+        if (COUNT_MODES != 0) begin
+          cover (rounded_update);
+        end
+      end else begin
+        cover (evicted_answer);
+      end
+    end else if (SHAPE == 0) begin
       cover (record_after_eviction);
       cover (query_after_eviction);
       // every record on one bucket set at λ = 2
