@@ -125,6 +125,15 @@ function read_waivers(    entry, number, place, rest, text, why, file, line, fou
     place = entry
     sub(/[ \t].*$$/, "", place)
     rest = trim(substr(entry, length(place) + 1))
+    if (place == "cover") {
+      if (split(rest, field, /[ \t]+/) < 3 || field[1] !~ /^dv\/checkers\/.+\.sv$$/) {
+        complain(sprintf("%s line %d needs cover dv/checkers/<file> <name> <reason>", waivers, number))
+        continue
+      }
+      why = trim(substr(rest, index(rest, field[2]) + length(field[2])))
+      cover_waived[field[2] SUBSEP field[1]] = why
+      continue
+    }
     text = ""
     if (substr(rest, 1, 1) == "\"" && match(substr(rest, 2), /"[ \t]/)) {
       text = substr(rest, 2, RSTART - 1)
@@ -349,11 +358,26 @@ END {
     if (key[1] in listed) continue
     printf "  %-28s %-40s %4d / %-3d %10d\n", key[1], key[2], instances_hit[covers[i]], \
       instances[covers[i]], cover_hits[covers[i]] > summary
-    if (cover_hits[covers[i]] == 0) missed[++never] = key[1] " in " key[2]
+    if (covers[i] in cover_waived) {
+      if (cover_hits[covers[i]] > 0) complain("waived cover " key[1] " in " key[2] " is hit")
+      waived_list[++waived_count] = key[1] " in " key[2] ": " cover_waived[covers[i]]
+    } else if (cover_hits[covers[i]] == 0) {
+      missed[++never] = key[1] " in " key[2]
+    }
+  }
+  for (cover in cover_waived) {
+    if (!(cover in cover_hits)) {
+      split(cover, key, SUBSEP)
+      complain("waived cover " key[1] " in " key[2] " is not in the coverage data")
+    }
   }
   if (never > 0) {
     print "  Never hit:" > summary
     for (i = 1; i <= never; i++) print "    " missed[i] > summary
+  }
+  if (waived_count > 0) {
+    print "  Waived:" > summary
+    for (i = 1; i <= waived_count; i++) print "    " waived_list[i] > summary
   }
   print "" > summary
 

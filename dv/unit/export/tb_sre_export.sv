@@ -853,6 +853,12 @@ module tb_sre_export #(
     $display("export with 40%% W acceptance: %0d cycles", cycles);
     free_all_slots();
 
+    // W accepted on one cycle in ten, so every stream buffer fills up
+    set_memory(100, 10, 0, 0);
+    run_export(1, 1'b1, 1'b0, cycles);
+    $display("export with 10%% W acceptance: %0d cycles", cycles);
+    free_all_slots();
+
     // Every response 100 cycles after its burst, for the minimum epoch length
     set_memory(100, 100, 100, 0);
     b_delay_min = 100;
