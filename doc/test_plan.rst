@@ -50,7 +50,8 @@ epoch                   Epoch manager and CSR block against a cycle-exact refere
 epoch_reduced           The epoch test at 2/128/1024, where the matrix range ends earlier
 export                  Export unit alone: slot layout, ring, errors, drops, reset, and
                         an AWREADY pattern of 15 cycles and a WREADY pattern of 4 cycles
-                        that fill both writer skid buffers while they drain
+                        that fill both writer skid buffers while they drain, and W
+                        accepted on one cycle in ten
 export_smallest         The export test at 2/4/64, with burst legality checked
 export_reduced          The export test at 4/128/1024
 heavy                   sre_heavy alone at one operation per cycle: small key pools on
@@ -217,7 +218,9 @@ c_reset_export                Reset with a burst's data partly written          
 The bound checkers carry more cover properties, which guard their
 assertions (an eviction under the sum check, a forwarded operand, a full
 FIFO). ``make coverage`` fails when any of them was never hit by the tests of
-``make test``.
+``make test``, unless ``dv/coverage_waivers.txt`` waives it with a reason. One
+is waived: the full-buffer cover of sre_fifo_ram, whose only users, the export
+streams, reserve room before each read.
 
 4. Formal Proofs
 ================
