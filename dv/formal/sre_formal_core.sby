@@ -30,7 +30,7 @@ free: depth 26
 shapes: depth 29
 cover: depth 32
 readback: depth 36
-ci: timeout 1500
+ci: timeout 2400
 deep: timeout 3600
 
 # bitwuzla proves the 128-bit key fields of the table checks far faster

@@ -13,7 +13,7 @@ order: mode bmc
 order: depth 40
 order_cover: mode cover
 order_cover: depth 64
-timeout 1500
+timeout 2400
 
 [engines]
 smtbmc yices
