@@ -307,7 +307,8 @@ wrongly. The findings are listed in the following table.
      - Moderate
      - Not changed. Registering the tile inputs would add a cycle to the
        read and one entry to each write window.
-     - The unit layouts at reduced size time these paths with wires.
+     - The layouts of sre_heavy and sre_light at a reduced size time both
+       paths with wires, with one tile row to a RAM.
    * - RR-5
      - ``m_axi_wlast`` is unknown after reset in the netlist, because it
        comes from a data flop that is not reset.

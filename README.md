@@ -7,6 +7,12 @@ with two rows of 65,536 saturating counters, answers point queries in order
 with the traffic, and exports double-buffered epochs by DMA into a ring in host
 memory.
 
+This is release 1.0. It holds the sketch block with every feature below, its
+testbench, reference model, formal proofs and implementation flow. The two
+companion blocks of the requirements (a TCP round-trip and retransmission
+monitor and a superspreader detector) are separate blocks on the same record
+stream and are not part of this release.
+
 ```
  s_axis_rec --+                                                      +--> m_axis_rsp
               +--> ingress --> hash --> heavy --> light --> query ---+
@@ -39,7 +45,9 @@ memory.
   epoch that does not wait lasts exactly its programmed length.
 - Export of each closed epoch into a descriptor ring: heavy buckets, optional
   light array, and a 64-byte completion record with the zero counts for linear
-  counting, tallies and totals. Interrupts and 48-bit event counters.
+  counting, tallies and totals. The export buffers its beats in
+  register-file tiles. Interrupts and 48-bit event counters.
+- Every valid and ready output is low from the first cycle of a reset.
 
 The specification is [doc/interface.rst](doc/interface.rst). The unit
 boundaries are in [doc/architecture.rst](doc/architecture.rst), the design
@@ -47,7 +55,7 @@ review in [doc/design_review.rst](doc/design_review.rst) and the test plan in
 [doc/test_plan.rst](doc/test_plan.rst). Software sees the block through
 [sw/sre_regs.h](sw/sre_regs.h).
 
-## Layout
+## Repository
 
 | Folder | Content |
 |---|---|
@@ -70,8 +78,9 @@ Every simulation binary is built once with Verilator line and cover-property
 coverage, and each run leaves its log, its coverage data and its result side
 by side. `make coverage` merges that data without running a test again. It
 fails when a test did not pass, when the RTL's line or branch points fall
-below 90%, when a cover point listed in `dv/tb/cover_points.txt` was never
-hit, or when a waiver in `dv/coverage_waivers.txt` no longer matches its line.
+below 90%, when a cover point listed in `dv/tb/cover_points.txt` or any cover
+property of the bound checkers was never hit, or when a waiver in
+`dv/coverage_waivers.txt` no longer matches its line.
 
 `make lint` runs Verilator `-Wall` and slang on the top level at the default
 size, the reduced size and the formal size, and `make elab` reads the design
@@ -80,7 +89,8 @@ undriven or multiply driven net. `make formal` runs the SymbiYosys proofs.
 `make mutants-ci` applies each mutant of `dv/mutants/mutants.tsv` to a copy of
 the tree and runs its test there. `.ci/run` installs what it needs, runs lint,
 elab, test, coverage, formal and the mutants, and prints the time of each
-stage.
+stage. `make synth`, `make pnr`, `make gate-x` and `make gate-test` run
+outside CI.
 
 ## Measured results
 
@@ -103,116 +113,188 @@ beside each figure.
 The accuracy figures come from three Zipf traces of 2 million packets over
 100,000 flows (parameters in `dv/tests/cases/zipf_traces.txt`), each run
 through the design as one epoch at λ = 8, in packet mode with key mode IPv4
-5-tuple. A heavy hitter is a flow of more than 200 packets (0.01%).
+5-tuple. A heavy hitter is a flow of more than 200 packets (0.01%). Two
+cardinality estimates are given. The first is linear counting on the
+exported zero counts of both rows, averaged, as the requirements name it.
+The second adds the exported valid heavy entries whose flag is clear,
+because flows that stay in the heavy part never reach the light part.
 
-| Trace | Flows | Heavy hitters | F1 | Average relative error | Cardinality error | Make target |
-|---|---|---|---|---|---|---|
-| Skew 0.8 | 99,779 | 841 | 0.9906 | 0.355% | 0.35% | `make test-top-accuracy_s08` |
-| Skew 1.0 | 94,110 | 818 | 0.9988 | 0.082% | 0.42% | `make test-top-accuracy_s10` |
-| Skew 1.2 | 64,475 | 553 | 1.0000 | 0.000% | 0.74% | `make test-top-accuracy_s12` |
+| Trace | Flows | Heavy hitters | F1 | Average relative error | Cardinality error, zero counts | Cardinality error, zero counts and heavy entries | Make target |
+|---|---|---|---|---|---|---|---|
+| Skew 0.8 | 99,779 | 841 | 0.9906 | 0.355% | 3.6% low | 0.35% | `make test-top-accuracy_s08` |
+| Skew 1.0 | 94,110 | 818 | 0.9988 | 0.082% | 4.6% low | 0.42% | `make test-top-accuracy_s10` |
+| Skew 1.2 | 64,475 | 553 | 1.0000 | 0.000% | 8.3% low | 0.74% | `make test-top-accuracy_s12` |
 
 The targets are an F1 of at least 0.98, an average relative error of at most
-0.5% and a cardinality within 3%. The cardinality estimate of the sketch is
-linear counting on the exported zero counts of both rows, averaged, plus the
-exported valid heavy entries whose flag is clear, because flows that stay in
-the heavy part never reach the light part. For information, linear counting
-on the zero counts alone comes out 3.6%, 4.6% and 8.3% low on the three
-traces. `make accuracy` runs all three, and `make test` runs them too.
+0.5% and a cardinality within 3%. The tests check the second cardinality
+estimate against 3%. The zero counts alone miss the target on all three
+traces, which is listed in the known issues. `make accuracy` runs all three,
+and `make test` runs them too.
 
-`make coverage` reported 100% of the RTL's line points (257 of 257) and of
-its branch points (458 of 458), against a threshold of 90% each, and all 21
-cover points of the test plan hit. Three points are waived with their
+`make coverage` reported 100% of the RTL's line points (265 of 265) and of
+its branch points (476 of 476), against a threshold of 90% each, all 21
+cover points of the test plan and every cover property of the bound
+checkers hit but one waived. Three line points are waived with their
 reasons in `dv/coverage_waivers.txt` (the unreachable default arm of the
 export state machine and two lines of a function evaluated only at
-elaboration). This run was on the tree before the last changes to the CSR
-block and the epoch manager. Verilator places one line point on each block
-of procedural statements and none on continuous assignments, so these
-figures are coarse.
-
-`make synth` takes the full-size design through Yosys (read_slang, the
-OpenROAD flow's ASAP7 synthesis, hierarchy kept, the 768 fakeregfile_128x64
-tiles as black boxes) and times it with OpenSTA at the slow corner against a
-2.604 ns clock (384 MHz). Before placement the clock is ideal, wires have no
-delay and rst_n is cut, because the reset tree is not buffered yet. The worst
-setup slack is +0.228 ns and no path exceeds the clock. The design has 363,096
-standard cells (49,999 um2) and 768 macros (211,344 um2). The worst path of
-each unit is listed in the following table.
-
-| Unit | Arrival (ns) | Slack (ns) | Worst path |
-|---|---|---|---|
-| Ingress | 0.766 | 1.819 | s_axis_qry_tvalid to the merge queue head |
-| Hash | 0.483 | 2.100 | H3 AND-XOR tree to the index registers |
-| Heavy, RAM ports | 2.326 | 0.228 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
-| Heavy, HF stage | 1.384 | 1.200 | window select, word mux and eviction compare |
-| Heavy, HD loop | 0.672 | 1.913 | bypass select, rule priority and word select |
-| Light | 2.320 | 0.234 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
-| Query | 0.779 | 1.804 | m_axis_rsp_tready to the response FIFO |
-| Epoch manager | 0.700 | 1.885 | statistics pulse to the per-bank record total |
-| Export DMA | 0.955 | 1.627 | producer index to the slot address |
-| CSR block | 1.172 | 1.424 | s_axil_awaddr through the write decode to the shadow matrix enables |
-| Heavy tile mux | 0.355 | 2.240 | macro output through the 16:1 mux |
-| Light tile mux | 0.453 | 2.142 | macro output through the 64:1 mux |
-
-The two paths with the least slack are single gates that drive the address
-pins of a column of tiles with no buffering, which placement adds. The longest
-path of real logic is the HF stage at 1.38 ns. The synthesis run takes about
-30 minutes and is not part of CI.
-
-`make formal` runs eight SymbiYosys tasks, all bounded checks from reset at
-two sub-tables of four buckets and 64 light counters (depths 26 to 40), and
-all eight pass. With at most two free operations, or a fixed shape of six,
-light operations and query results equal a sequential reference cycle by
-cycle in both count modes, a tracked key is never
-underestimated (including the re-install of review finding DD-1 and a query
-behind the eviction of its key), and `sre_top` returns every query response
-once and in order. It took 4 to 10 minutes with four jobs on a loaded
-machine. The read-back checks of the tables (bucket words, the sum invariant
-and single ownership) need depth 44 and run in `make formal-deep`, outside
-CI. The test plan lists each task and what it leaves out.
+elaboration). Verilator places one line point on each block of procedural
+statements and none on continuous assignments, so these figures are coarse.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 one-line faults drawn by
 `scripts/draw_mutants.py` (15 in control logic, 15 in datapath logic, across
 all eight units). These are deliberate test bugs, each applied to a copy of
-the tree and run against the test named in its row. The line of M26 left the
-design when the export sweep was sized, so its row and its waiver left the
-table and M31 was drawn in its place. `make mutants-ci` killed all 30, on the
-same tree as the coverage figures above.
+the tree and run against the test named in its row. `make mutants-ci`
+killed all 30 on this release. Seventeen of them sit on lines that moved
+since the draw, and the script finds each by its text.
+
+### Formal proofs
+
+`make formal` runs twelve SymbiYosys tasks at two sub-tables of four
+buckets and 64 light counters. Query order (property 5) is proved without bound by
+k-induction in `order_prove`, at two-bit tags, and checked at full tag width
+to depth 40. The other tasks are bounded checks from reset (depths 26 to 64).
+With at most two free operations, or a fixed shape of five or six, light
+operations and query results equal a sequential reference cycle by cycle in
+both count modes, and a tracked key is never underestimated (including the
+re-install of review finding DD-1 and a query behind the eviction of its
+key). In the two table tasks, one shape in each count mode, every bucket and
+light word of both banks equals a lagged copy of the reference tables in
+every cycle, the tallies match once the pipeline is quiet, and the row sum
+(property 1) and single ownership (property 3) hold on the reference in every
+cycle, so they hold for the design's tables too. All twelve passed in a CI
+run on a machine shared with a layout run, the longest (core_evict_bytes) in
+682 s. The cover task core_bytes_cover fails and is left out, as listed in
+the known issues. The test plan lists each task and what it leaves out.
+
+### Synthesis
+
+`make synth` takes the full-size design through Yosys (read_slang, the
+OpenROAD flow's ASAP7 synthesis, hierarchy kept, the fakeregfile_128x64
+tiles as black boxes) and times it with OpenSTA at the slow corner against a
+2.604 ns clock (384 MHz). Before placement the clock is ideal, wires have no
+delay and rst_n is cut, because the reset tree is not buffered yet. The
+target fails on any failing setup path. The design has 277,409 standard
+cells (37,974 um2, 38,862 flops) and 792 macros (217,949 um2). The worst
+setup slack is +0.228 ns, and no path exceeds the clock. The worst path of
+each unit is listed in the following table.
+
+| Unit | Arrival (ns) | Slack (ns) | Worst path |
+|---|---|---|---|
+| Ingress | 0.765 | 1.820 | s_axis_qry_tvalid to the merge queue head |
+| Hash | 0.483 | 2.100 | H3 AND-XOR tree to the index registers |
+| Heavy, RAM ports | 2.326 | 0.228 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
+| Heavy, HF stage | 1.394 | 1.188 | window select, word mux and eviction compare |
+| Heavy, HD loop | 0.689 | 1.907 | bypass select, rule priority and word select |
+| Light | 2.320 | 0.234 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
+| Query | 0.781 | 1.801 | m_axis_rsp_tready to the response FIFO |
+| Epoch manager | 0.742 | 1.844 | statistics pulse to the per-bank record total |
+| Export DMA | 0.888 | 1.708 | heavy sweep address to a stream's reservation count |
+| CSR block | 0.682 | 1.903 | s_axil_wvalid to the write data register |
+| Heavy tile mux | 0.355 | 2.240 | macro output through the 16:1 mux |
+| Light tile mux | 0.453 | 2.142 | macro output through the 64:1 mux |
+| Outputs | 0.374 | 1.710 | response FIFO to m_axis_rsp_tdata |
+
+The two paths with the least slack are single gates that drive the address
+pins of a column of tiles with no buffering, which placement adds. The
+longest path of real logic is the HF stage at 1.39 ns. Per unit, the export
+takes 43,218 cells with its beat buffers in 24 tiles, where its six flop
+FIFOs took 132,787 before.
+
+The synthesis run took about 20 minutes and is not part of CI.
+
+### Layout
+
+`make pnr` lays the block out unit by unit with the stock OpenROAD flow on
+ASAP7, from `syn/config.mk` and `syn/constraints.sdc`, at two sub-tables of
+128 buckets and 1,024 light counters. The whole block is 136,577 cells even
+at these sizes, far past the roughly 50,000 cells that one routing run can
+hold in the 24 GiB of a build machine, so no run takes sre_top. The tiles are
+placed as macros. A unit passes when every net is routed, the detailed router
+reports no violation, setup and hold slack are non-negative at the WC and BC
+corners, and, for a unit that gates a ready port with rst_n, the rst_n to
+port path is timed. `scripts/pnr_report.py` reads the flow's reports and
+fails on a missing report, section or line. The results are listed in the
+following table (slack in ns).
+
+| Unit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | DRC | rst_n to port slack WC / BC | Result |
+|---|---|---|---|---|---|---|---|---|
+| sre_ingress | 2,648 | 0 | 34.6 x 34.6 | 1.312 / 1.449 | 0.020 / 0.039 | 0 | 1.312 / 1.449 | pass |
+| sre_query | 2,976 | 0 | 34.5 x 34.5 | 1.206 / 1.510 | 0.055 / 0.051 | 0 | | pass |
+| sre_epoch | 3,652 | 0 | 38.6 x 38.6 | 1.402 / 1.504 | 0.078 / 0.049 | 0 | | pass |
+| sre_light | 11,668 | 4 | 85.6 x 85.6 | 1.325 / 1.735 | 0.028 / 0.010 | 0 | | pass |
+| sre_heavy | 25,169 | 16 | 141.1 x 141.1 | 0.719 / 1.366 | 0.050 / 0.021 | 0 | | pass |
+| sre_csr | 34,628 after synthesis | 0 | | | | | | not finished |
+| sre_export | 33,091 after synthesis | 16 | | | | | | failed in clock tree synthesis |
+| sre_hash | 28,138 after synthesis | 0 | | | | | | failed in clock tree synthesis |
+
+The five units that pass were laid out by `make pnr` on the sources of this
+release. The detailed routing of sre_heavy was stopped once and restarted
+from the global route of the same run. The two RAM address paths with the
+least slack in synthesis are timed with wires in sre_heavy and sre_light,
+which meet the clock with 0.719 ns and 1.325 ns of setup slack at the
+reduced size. The other three units miss, as listed in the known issues.
+
+### Gate level
+
+`make gate-x` synthesizes sre_top at the layout sizes with the flow
+(136,577 cells with 36 tiles), starts the netlist from X in Icarus, and
+checks that every valid, ready, response and interrupt output (15 outputs)
+is known in the last reset cycle and the 4,000 cycles after it. It passed.
+`make gate-test` runs the top-level test `small_smoke` on the same netlist in
+Verilator, against the reference model. It passed with 400 records, 40
+queries and two exported epochs, each compared with the model. Neither
+target is part of CI.
 
 ## Known issues
 
 Each item below is a gap, a missed target or a weakness of the design as it
 stands, with its reason.
 
-- The layout flow (`make pnr`) lays the block out unit by unit at a reduced
-  size, because no single run of the whole block fits the 24 GiB of a build
-  machine. Its first run, `sre_heavy` at 4/128/1024, had not finished
-  detailed routing when this release was cut, so no unit has a layout result
-  yet and the gate-level checks (`make gate-x`, `make gate-test`) have no
-  recorded result either.
-- The export buffers are six flop FIFOs of eight 512-bit beats, about 130,000
-  standard cells at every size. The export unit therefore does not fit one
-  layout run, and the buffers would be smaller as register-file macros.
-- The `make synth` figures above were measured before the size parameters,
-  the registered AXI4-Lite readies and the exact timer were added. The rerun
-  at full size was not finished when this release was cut.
-- The CI formal tasks end before the read-back of the tables, so the sum
-  invariant, single ownership and the equality of every bucket word are
-  proved only by `make formal-deep`, which is outside CI and whose read-back
-  tasks have not finished a run. The proofs are shallow (two free
-  operations, no free eviction), none is unbounded, and vote+ never
-  saturates within the proof depths.
+- Layout is incomplete. sre_csr, sre_export and sre_hash have no passing
+  layout. sre_csr reached detailed routing, was stopped to free memory for
+  sre_heavy, and was restarted from its global route, which had not finished
+  when this release was cut. sre_export and sre_hash failed in clock tree synthesis. There 2,487 and
+  4,525 endpoints fed from unit ports missed hold, and hold repair stopped at
+  the flow's buffer limit. The unit SDC gives those ports a minimum input delay
+  of 150 ps, which assumes a source clock insertion delay of 100 ps. The
+  insertion delay of the capturing flops in these two units was not
+  measured, and a larger one would explain the misses. No whole
+  block run is possible, because sre_top is 136,577 cells at the layout
+  sizes.
+- Cardinality from the exported zero counts alone misses the 3% target on
+  all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
+  counting plus the unflagged heavy entries, which is within 0.8%.
+- The tile address and enable pins of the heavy and light RAMs are driven
+  through the maintenance mux and the tile-row decode with no register at
+  the tile boundary. These paths have 0.228 ns of slack at full size before
+  placement. They have been timed with wires only at the reduced layout
+  size, where a RAM holds one tile row instead of 16 or 64 (review finding
+  RR-4).
+- The formal proofs are shallow. The row sum, single ownership and the
+  equality of the tables are proved in CI for two fixed operation shapes,
+  and the free runs hold at most two operations, with no free eviction.
+  Only query order is proved without bound, at two-bit tags. Vote+ never
+  saturates within the proof depths, and no table task saturates a light
+  counter. The CI task core_bytes_cover fails, because with two operations
+  the byte-mode proof never reaches a light update, so `make formal` leaves
+  it out.
+- The read-select and read-valid flops of the RAM wrapper are not reset, so
+  a RAM's read data is unknown until its first read (RR-6). No control
+  output depends on it, which `make gate-x` checks.
+- Synthesis does not reject an unsupported size. The top checker stops a
+  simulation at one (RR-3).
 - The high word of a 48-bit counter never moves in a top-level test, because
   no test reaches 2^32 events. The latch is checked only with a preset counter
   in the epoch unit test.
-- s_axis_rec_tready, s_axis_qry_tready and the three AXI4-Lite readies pass
-  rst_n through one gate to the port, so that no transfer is taken in the
-  first cycle of a reset. The SDC budgets this input-to-output path.
-- A swap request in the exact cycle in which the old bank becomes free may or
-  may not be counted as deferred, as the specification leaves it free
-  (review finding CR-4). A command and a timer request in one cycle, and a
-  command in the commit cycle (CR-5, CR-6), have no directed test.
-- CI took 59 and 71 minutes in two runs on a machine shared with other
-  builds (load 12 to 30), against an aim of about half an hour. The estimate
-  for an idle 8-core machine is about 25 minutes, which was not measured.
-- The two companion blocks of the requirements (a TCP round-trip monitor and
-  a superspreader detector) are not started.
+- The scoreboard takes three things from the design, within the bounds of
+  the specification: the commit cycle of a waiting swap, the epoch of a
+  record or query taken in the two cycles before a commit, and the side of
+  the load on which a shadow write lands in the two cycles before a waiting
+  swap. Commits that the testbench drives during bring-up are not timed.
+- The full-buffer cover of sre_fifo_ram is waived, because the export
+  streams reserve room before each read, so no test shows a push into a
+  full buffer.
+- CI (`.ci/run` on a clean clone with an empty HOME) took 2,734 s on a
+  machine shared with two layout runs, against an aim of about half an
+  hour. The test stage took 1,241 s and the mutants 1,449 s, with the formal
+  tasks running beside the mutants.
