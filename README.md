@@ -256,12 +256,12 @@ stands, with its reason.
   when this release was cut. sre_export and sre_hash failed in clock tree synthesis. There 2,487 and
   4,525 endpoints fed from unit ports missed hold, and hold repair stopped at
   the flow's buffer limit. The unit SDC gives those ports a minimum input delay
-  of 150 ps, which assumes a source clock insertion delay of 100 ps. In
-  sre_export, clock tree synthesis run again without repair puts the
-  register leaves 477 ps after the clock port, so a flop fed from a port
-  misses hold by up to 268 ps at WC. A source in a neighbouring unit would
-  sit as deep in the same tree, so the fix lies in the unit SDC, which
-  needs a decision on the constraint. sre_hash was not measured this way. No whole
+  of 150 ps, which assumes a source clock insertion delay of 100 ps. Clock
+  tree synthesis run again without repair puts the register leaves up to
+  477 ps (sre_export) and 395 ps (sre_hash) after the clock port, so a flop
+  fed from a port misses hold by up to 268 ps and 238 ps at WC. A source in
+  a neighbouring unit would sit as deep in the same tree, so the fix lies
+  in the unit SDC, which needs a decision on the constraint. No whole
   block run is possible, because sre_top is 136,577 cells at the layout
   sizes.
 - Cardinality from the exported zero counts alone misses the 3% target on
