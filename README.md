@@ -254,7 +254,7 @@ stands, with its reason.
   layout. sre_csr reached detailed routing, was stopped to free memory for
   sre_heavy, and was restarted from its global route. It had 10,353
   violations after the first detailed routing pass when this release was
-  cut (sre_heavy went from 7,676 to none in four passes). sre_export and sre_hash failed in clock tree synthesis. There 2,487 and
+  cut (sre_heavy went from 7,676 to none in five passes). sre_export and sre_hash failed in clock tree synthesis. There 2,487 and
   4,525 endpoints fed from unit ports missed hold, and hold repair stopped at
   the flow's buffer limit. The unit SDC gives those ports a minimum input delay
   of 150 ps, which assumes a source clock insertion delay of 100 ps. Clock
