@@ -252,19 +252,19 @@ stands, with its reason.
 
 - Layout is incomplete. sre_csr, sre_export and sre_hash have no passing
   layout. sre_csr reached detailed routing, was stopped to free memory for
-  sre_heavy, and was restarted from its global route. It had 10,353
-  violations after the first detailed routing pass when this release was
-  cut (sre_heavy went from 7,676 to none in five passes). sre_export and sre_hash failed in clock tree synthesis. There 2,487 and
-  4,525 endpoints fed from unit ports missed hold, and hold repair stopped at
-  the flow's buffer limit. The unit SDC gives those ports a minimum input delay
-  of 150 ps, which assumes a source clock insertion delay of 100 ps. Clock
-  tree synthesis run again without repair puts the register leaves up to
-  477 ps (sre_export) and 395 ps (sre_hash) after the clock port, so a flop
-  fed from a port misses hold by up to 268 ps and 238 ps at WC. A source in
-  a neighbouring unit would sit as deep in the same tree, so the fix lies
-  in the unit SDC, which needs a decision on the constraint. No whole
-  block run is possible, because sre_top is 136,577 cells at the layout
-  sizes.
+  sre_heavy, and was restarted from its global route. It had 10,353 violations
+  after the first detailed routing pass when this release was cut (sre_heavy
+  went from 7,676 to none in five passes). sre_export and sre_hash failed in
+  clock tree synthesis. There 2,487 and 4,525 endpoints fed from unit ports
+  missed hold, and hold repair stopped at the flow's buffer limit. The unit
+  SDC gives those ports a minimum input delay of 150 ps, which assumes a
+  source clock insertion delay of 100 ps. Clock tree synthesis run again
+  without repair puts the register leaves up to 477 ps (sre_export) and 395 ps
+  (sre_hash) after the clock port, so a flop fed from a port misses hold by up
+  to 268 ps and 238 ps at WC. A source in a neighbouring unit would sit as
+  deep in the same tree, so the fix lies in the unit SDC, which needs a
+  decision on the constraint. No whole block run is possible, because sre_top
+  is 136,577 cells at the layout sizes.
 - Cardinality from the exported zero counts alone misses the 3% target on
   all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
   counting plus the unflagged heavy entries, which is within 0.8%.
