@@ -130,7 +130,8 @@ function read_waivers(    entry, number, place, rest, text, why, file, line, fou
         complain(sprintf("%s line %d needs cover dv/checkers/<file> <name> <reason>", waivers, number))
         continue
       }
-      why = trim(substr(rest, index(rest, field[2]) + length(field[2])))
+      why = trim(substr(rest, length(field[1]) + 1))
+      why = trim(substr(why, length(field[2]) + 1))
       cover_waived[field[2] SUBSEP field[1]] = why
       continue
     }
