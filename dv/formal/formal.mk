@@ -19,18 +19,18 @@ FORMAL_ORDER_DEPS := $(FORMAL_ORDER_SBY) dv/formal/sre_formal_order.sv \
                      dv/formal/sre_formal_order.f $(RTL_SOURCES) $(HEADERS)
 
 FORMAL_CORE_CI    := packet bytes reinstall evict_query evict_bytes cover reinstall_cover \
-                     packet_cover bytes_cover evict_query_cover
+                     packet_cover bytes_cover evict_query_cover evict_bytes_cover
 FORMAL_CORE_DEEP  := packet3 prefixed mixed packet_tables bytes_tables reinstall_bytes one_bucket \
                      state state_bytes state_cover
 
 # Tasks that fail on the current design, listed in the README as known
 # issues. make formal leaves them out, and each still runs by its own target.
-FORMAL_KNOWN_FAIL := core_bytes_cover
+FORMAL_KNOWN_FAIL :=
 
 # longest first, so the four job slots stay busy
 FORMAL_ALL_CI     := core_packet core_bytes core_reinstall order core_evict_bytes core_evict_query \
                      core_cover core_reinstall_cover core_packet_cover core_bytes_cover \
-                     core_evict_query_cover order_cover order_prove
+                     core_evict_bytes_cover core_evict_query_cover order_cover order_prove
 FORMAL_CI_TASKS   := $(filter-out $(FORMAL_KNOWN_FAIL),$(FORMAL_ALL_CI))
 FORMAL_DEEP_TASKS := $(addprefix core_,$(FORMAL_CORE_DEEP))
 
@@ -41,7 +41,7 @@ formal:
 	@$(call need,$(SBY))
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) formal-tasks
 	@echo "formal: passed $(FORMAL_CI_TASKS)"
-	@echo "formal: left out as known failures: $(FORMAL_KNOWN_FAIL)"
+	@echo "formal: left out as known failures: $(or $(FORMAL_KNOWN_FAIL),none)"
 
 formal-deep:
 	@$(call need,$(SBY))

@@ -13,6 +13,7 @@ reinstall_cover   ci covers shapes
 packet_cover      ci covers free
 bytes_cover       ci covers free
 evict_query_cover ci covers shapes
+evict_bytes_cover ci covers shapes
 packet3           deep bmc free ops
 mixed             deep bmc free ops
 packet_tables     deep bmc free tables
@@ -51,6 +52,7 @@ reinstall_cover:   read_slang -f sre_formal_core.f -G COUNT_MODES=0 -G SHAPE=4 -
 packet_cover:      read_slang -f sre_formal_core.f -G COUNT_MODES=0 -G MAX_OPS=2 -G LAST_OP_STEP=15 -G CHECK_TABLES=0 -G RESULT_COVER=1
 bytes_cover:       read_slang -f sre_formal_core.f -G COUNT_MODES=1 -G MAX_OPS=2 -G LAST_OP_STEP=15 -G CHECK_TABLES=0 -G RESULT_COVER=1
 evict_query_cover: read_slang -f sre_formal_core.f -G COUNT_MODES=0 -G SHAPE=5 -G LAST_OP_STEP=40 -G CHECK_TABLES=0 -G RESULT_COVER=1
+evict_bytes_cover: read_slang -f sre_formal_core.f -G COUNT_MODES=1 -G SHAPE=2 -G LAST_OP_STEP=40 -G CHECK_TABLES=0 -G RESULT_COVER=1
 packet3:           read_slang -f sre_formal_core.f -G COUNT_MODES=0 -G MAX_OPS=3 -G LAST_OP_STEP=15 -G CHECK_TABLES=0
 mixed:             read_slang -f sre_formal_core.f -G COUNT_MODES=2 -G WIDE_PACKETS=1 -G MAX_OPS=2 -G LAST_OP_STEP=15 -G CHECK_TABLES=0
 packet_tables:     read_slang -f sre_formal_core.f -G COUNT_MODES=0 -G MAX_OPS=2 -G LAST_OP_STEP=15 -G CHECK_OPS=0

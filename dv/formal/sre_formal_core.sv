@@ -1326,12 +1326,24 @@ module sre_formal_core #(
     end
   end
 
+  // eviction marks, in step with the expected light operation
+  logic [HLAT-1:0] evict_pipe_reg;
+
+  initial evict_pipe_reg = '0;
+
+  always_ff @(posedge clk) begin
+    evict_pipe_reg <= {evict_pipe_reg[HLAT-2:0], op_record && e_eviction};
+  end
+
   logic record_after_eviction;
   logic query_after_eviction;
   logic reinstalled_answer;
   logic found_answer;
   logic evicted_answer;
+  logic light_answer;
   logic rounded_update;
+  logic rounded_eviction;
+  logic rounded_charge;
 
   assign record_after_eviction = op_record && prev_evict_reg && prev_bank_reg == op_bank
                                  && prev_evicted_kid_reg == op_kid;
@@ -1345,20 +1357,31 @@ module sre_formal_core #(
                                  && rsp_head[`SRE_RSP_FOUND_BIT];
   assign evicted_answer        = rst_n && rsp_valid && rsp_tracked_reg[rsp_head_reg]
                                  && rsp_evicted_reg[rsp_head_reg];
+  assign light_answer          = rst_n && rsp_valid && rsp_tracked_reg[rsp_head_reg]
+                                 && !rsp_head[`SRE_RSP_FOUND_BIT]
+                                 && rsp_head[`SRE_RSP_EST_LSB+:EST_W] != '0;
   assign rounded_update        = rst_n && lop_expect.valid && !lop_expect.query
                                  && lop_expect.update && lop_expect.rounding != '0;
+  assign rounded_eviction      = rounded_update && evict_pipe_reg[HLAT-1];
+  assign rounded_charge        = rounded_update && !evict_pipe_reg[HLAT-1];
 
   // The result covers replace the others, which cannot all be reached at the
   // parameters of the proof tasks they stand beside.
   always_comb begin
     if (RESULT_COVER != 0) begin
       if (SHAPE == 0) begin
+        // Two free operations never reach a light update, because a record
+        // goes to the light part only when both buckets of its set hold other
+        // keys or its vote+ overflows. Byte-mode light results are covered
+        // from a shape instead.
         cover (found_answer);
-        if (COUNT_MODES != 0) begin
-          cover (rounded_update);
-        end
       end else begin
         cover (evicted_answer);
+        if (COUNT_MODES != 0) begin
+          cover (rounded_eviction);
+          cover (rounded_charge);
+          cover (light_answer);
+        end
       end
     end else if (SHAPE == 0) begin
       cover (record_after_eviction);
