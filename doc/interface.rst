@@ -25,7 +25,7 @@ accepts one record per cycle.
 ========
 
 All ports are sampled on the rising edge of ``clk``. Every bus follows the
-AXI4 or AXI4-Stream valid/ready rules: a source holds valid and its payload
+AXI4 or AXI4-Stream valid/ready rules. A source holds valid and its payload
 stable until the handshake, and ready may depend on valid. The ports are listed
 in the following table.
 
@@ -134,9 +134,8 @@ The GEOMETRY register (section 11.1) gives the sizes to software. The matrix
 registers end at the last word of the last hash column, and every later
 address up to 0x8BC returns SLVERR.
 
-Sizes other than the default are used by the layout flow and by the formal
-harness. The top-level tests that run at a reduced size are named in the test
-plan.
+Sizes other than the default are used by the layout flow, the formal harness
+and some of the unit and top-level tests, which the test plan names.
 
 3. Records
 ==========
@@ -210,13 +209,12 @@ cycle are ordered record first.
 
 ``s_axis_qry_tready`` is high only when all of the following hold:
 
-- initialization has ended (section 9.1);
-- at least 16 cycles separate this handshake from the previous query handshake
-  (a query accepted in cycle ``t`` allows the next one in cycle ``t + 16`` at the
-  earliest);
-- one of the four response credits is free. A credit is taken at the query
-  handshake and returned at the handshake of its response on
-  ``m_axis_rsp``.
+- Initialization has ended (section 9.1).
+- At least 16 cycles separate this handshake from the previous query
+  handshake, so a query accepted in cycle ``t`` allows the next one in cycle
+  ``t + 16`` at the earliest.
+- One of the four response credits is free. A credit is taken at the query
+  handshake and returned at the handshake of its response on ``m_axis_rsp``.
 
 ``s_axis_rec_tready`` is high whenever initialization has ended and the
 internal merge queue has room. Each accepted query costs the record port at
@@ -290,11 +288,11 @@ in byte mode the eviction adds ``64 · units - vote_plus`` to the rounding
 tally. An update with zero units changes no counter and no tally.
 
 In packet mode the vote+ limit takes 2^36 records of one flow, which no
-simulation of the block can send. The heavy unit testbench covers it by
+simulation of the block can send. The heavy unit testbench reaches it by
 driving the unit's increment directly, with 65,535 per operation in packet
-mode, and the top level reaches it from a bucket preloaded into the heavy
-RAM macros by the testbench. In byte mode the limit is reached at
-the top level with about 1.05 million records of 65,535 bytes.
+mode, and the top-level testbench reaches it from a bucket preloaded into the
+heavy RAM macros. In byte mode the limit is reached at the top level with
+about 1.05 million records of 65,535 bytes.
 
 5.2 Sequential Semantics
 ------------------------
@@ -348,8 +346,9 @@ cleared with the bank.
 6.4 Invariants
 --------------
 
-The following invariants hold for every bank after the last operation of an
-epoch, and the testbench checks the first on every exported epoch:
+The invariants listed below hold for every bank after the last operation of
+an epoch, and the testbench checks the first on every epoch exported with its
+light array.
 
 1. For each row, in packet mode, the sum of the counters plus the lost tally
    plus the sum of ``vote_plus`` over the valid buckets equals the epoch's
@@ -382,9 +381,10 @@ Columns    Index
 Bit ``j`` of an index is the parity of the key ANDed with the column of that
 bit (column ``11t + j`` for heavy index ``t``, column ``44 + 16r + j`` for light
 index ``r``). At other sizes the columns keep this order, with ``log2 B``
-columns per heavy index and ``log2 C`` per light index (section 2.1). Column ``c`` is held in four matrix registers (section 11), with
-key bits ``32w + 31`` to ``32w`` in word ``w``. Every operation is hashed with
-the matrices of the epoch it is stamped with.
+columns per heavy index and ``log2 C`` per light index (section 2.1). Column
+``c`` is held in four matrix registers (section 11), with key bits ``32w + 31``
+to ``32w`` in word ``w``. Every operation is hashed with the matrices of the
+epoch it is stamped with.
 
 8. Queries
 ==========
@@ -491,14 +491,14 @@ request that meets it waits and is counted is free.
 
 At the commit the following happens in one cycle:
 
-- the epoch number increments and the active bank flips;
-- if the arm bit is set, the whole shadow configuration is loaded into the
-  active configuration, the generation increments and the arm bit is cleared;
-- the new epoch takes the active configuration and generation, and its totals
-  start at zero;
-- the closed epoch's number and its record, filtered and byte totals are
-  latched in the closed-epoch registers, and the epoch-closed cause is raised;
-- the timer restarts with the active epoch length.
+- The epoch number increments and the active bank flips.
+- If the arm bit is set, the whole shadow configuration is loaded into the
+  active configuration, the generation increments and the arm bit is cleared.
+- The new epoch takes the active configuration and generation, and its totals
+  start at zero.
+- The closed epoch's number and its record, filtered and byte totals are
+  latched in the closed-epoch registers, and the epoch-closed cause is raised.
+- The timer restarts with the active epoch length.
 
 Operations stamped before the commit finish in the old bank. Sixteen cycles
 after the commit the old bank is handed to the export unit (section 10).
@@ -517,9 +517,9 @@ either cycle is carried out in ``c + 1``. A swap that waits for its bank holds
 no write while it waits. A shadow write therefore lands either wholly before or
 wholly after the load. The commit cycle of a waiting swap is not fixed, so
 whether a shadow or arm write carried out in the two cycles before it lands
-before or after the load is free. The commit samples the arm bit in the cycle before the commit cycle.
-A write that sets the arm bit in the commit cycle takes effect after the
-commit and stays set for the next commit.
+before or after the load is free. The commit samples the arm bit in the cycle
+before the commit cycle. A write that sets the arm bit in the commit cycle
+takes effect after the commit and stays set for the next commit.
 
 The generation starts at zero after reset. The configuration after reset is
 key mode 0, packet mode, λ = 8, epoch length zero and all matrix words zero.
@@ -605,12 +605,12 @@ and the export-done cause is raised. The bank is then free and a waiting swap
 can commit.
 
 The sweep reads the light words of each row at one word per cycle, 8,192 at
-the default size, so an export takes about 8,230 cycles plus the response latency of the last burst and of
-the completion record when the memory accepts one beat per cycle. An epoch
-that is longer than the export time plus the 16-cycle drain never defers its
-successor's swap. The minimum epoch length that never defers is 8,600 cycles
-at the default size, with a memory that accepts one beat per cycle and answers
-every burst within 100 cycles.
+the default size, so an export takes about 8,230 cycles plus the response
+latency of the last burst and of the completion record when the memory
+accepts one beat per cycle. An epoch that is longer than the export time plus
+the 16-cycle drain never defers its successor's swap. The minimum epoch length
+that never defers is 8,600 cycles at the default size, with a memory that
+accepts one beat per cycle and answers every burst within 100 cycles.
 
 At other sizes an export also needs one cycle per data beat, ``T B`` / 2 heavy
 beats plus ``C`` / 32 light beats, which exceeds the ``C`` / 8 cycles of the
@@ -748,12 +748,12 @@ Offset  Name                 Access  Description
                                      (section 2.1)
 ======  ===================  ======  ==========================================================
 
-Every register resets to zero, except ID and VERSION, and CFG_MODE and
-ACT_MODE, which reset to 0x30 (the configuration of section 9.3). CFG_MODE,
-CFG_EPOCH_LEN and the matrix words are the shadow registers. A λ log2
-field written below 1 is stored as 1 and one above 5 is stored as 5. A write
-to CONSUMER with a value not below the slot count is ignored and answered with
-SLVERR.
+Every register resets to zero, except ID, VERSION and GEOMETRY, which are
+constants, and CFG_MODE and ACT_MODE, which reset to 0x30 (the configuration
+of section 9.3). CFG_MODE, CFG_EPOCH_LEN and the matrix words are the shadow
+registers. A λ log2 field written below 1 is stored as 1 and one above 5 is
+stored as 5. A write to CONSUMER with a value not below the slot count is
+ignored and answered with SLVERR.
 
 11.2 Control
 ------------
@@ -793,7 +793,8 @@ Bits     Name            Description
 Each cause sets its bit in IRQ_STATUS, which is cleared by writing 1. ``irq`` is
 registered and follows IRQ_PENDING one cycle later. It rises in the cycle after
 any bit of IRQ_PENDING is set and falls in the cycle after the last one is
-cleared. A cause raised in the cycle of a clearing write stays set. The causes are listed in the following table.
+cleared. A cause raised in the cycle of a clearing write stays set. The causes
+are listed in the following table.
 
 =====  ==================  ===========================================================
 Bit    Cause               Raised when
@@ -836,9 +837,10 @@ interconnect and the memory behind ``m_axi`` must be reset with the block, so
 no burst survives a reset on either side. No port accepts or offers a
 transfer while ``rst_n`` is low. Every ready and every valid output is gated
 with ``rst_n``, so each is low from the first cycle of a reset, although the
-flops behind them are cleared only at its first clock edge. After reset every register holds its reset value, every
-counter is zero, the interrupt is low, and initialization (section 9.1) starts
-in the first cycle with ``rst_n`` high.
+flops behind them are cleared only at its first clock edge. After reset every
+register holds its reset value, every counter is zero, the interrupt is low,
+and initialization (section 9.1) starts in the first cycle with ``rst_n``
+high.
 
 The block has a single clock domain, so a reset of one domain alone is the
 reset described here.

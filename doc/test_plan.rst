@@ -17,19 +17,21 @@ the block. A transaction-level reference model in C, called over DPI-C, gets
 every accepted record and query in acceptance order and every committed swap.
 The scoreboard compares every response and every exported slot and completion
 record with the model bit for bit, and checks the sum invariant of both rows
-on every exported epoch from the exported data. A separate exact hash map in C
-gives the ground truth for the accuracy figures.
+from the exported data on every epoch exported with its light array. A
+separate exact hash map in C gives the ground truth for the accuracy figures.
 
 Every test runs from random initial state on a fixed seed, with the bound
 checkers and their assertions compiled in, and ends with a failure on any
-mismatch, assertion or cycle watchdog. The heavy part also has a testbench of
-its own that drives the unit directly at one operation per cycle.
+mismatch, assertion or cycle watchdog. The shared pieces, the ingress, the
+epoch manager with the CSR block, the export unit and the heavy part also have
+testbenches of their own, which drive the unit ports directly.
 
 2. Tests
 ========
 
 The unit and model tests are listed in the following table. Each runs with
-``make test-<name>``.
+``make test-<name>``, except model-selftest, which runs with ``make
+model-selftest``.
 
 ======================  ==================================================================
 Test                    Checks
@@ -48,11 +50,12 @@ epoch                   Epoch manager and CSR block against a cycle-exact refere
                         of 1, 2, 3, 4, 139, 140, 141, 300 and 1,000 cycles measured from
                         commit to commit
 epoch_reduced           The epoch test at 2/128/1024, where the matrix range ends earlier
-export                  Export unit alone: slot layout, ring, errors, drops, reset, and
-                        an AWREADY pattern of 15 cycles and a WREADY pattern of 4 cycles
-                        that fill both writer skid buffers while they drain, and W
-                        accepted on one cycle in ten
-export_smallest         The export test at 2/4/64, with burst legality checked
+export                  Export unit alone: slot layout, ring, errors, drops, reset, burst
+                        legality, an AWREADY pattern of 15 cycles and a WREADY pattern
+                        of 4 cycles that fill both writer skid buffers while they drain,
+                        and W accepted on one cycle in ten
+export_smallest         The export test at 2/4/64, where a slot holds four heavy and two
+                        light beats
 export_reduced          The export test at 4/128/1024
 heavy                   sre_heavy alone at one operation per cycle: small key pools on
                         one bucket set, λ 2 to 32, both count modes, forwarding at every
@@ -66,7 +69,7 @@ heavy_packet_saturate   Packet-mode vote+ overflow reached with increments of 65
 Sizes are written as ``HEAVY_TABLES/HEAVY_DEPTH/LIGHT_COUNTERS``.
 
 The top-level tests are listed in the following table. Each runs with
-``make test-top-<name>``, on its own fixed seed.
+``make test-top-<name>`` on a fixed seed.
 
 ==========================  ==================================================================
 Test                        Checks
@@ -74,11 +77,11 @@ Test                        Checks
 smoke                       Records and queries in key mode 0, two exports
 key_modes                   Every key mode and the version filter, counters
 count_modes                 Packet and byte mode, lengths 0 to 65,535
-heavy_rules                 Install, match, charge and eviction in one bucket set at λ 2, 4
-                            and 32
+heavy_rules                 Install, match, charge and eviction on a few bucket sets at λ 2,
+                            4 and 32, with evictions in every epoch
 install_flag                Install behind a flagged lower bucket after an eviction
-random_100k                 Over 100,000 records over every key and count mode, eight epochs
-                            exported by command swap
+random_100k                 At least 100,000 records over every key and count mode, eight
+                            epochs exported by command swap
 hazards                     Same key 1 to 6 records apart, evicted key back 1 to 5 records
                             later, queries right behind, both count modes, λ 2 and 32
 one_bucket                  Every record on one bucket set at λ 2, record accepted every cycle
@@ -126,9 +129,9 @@ axil_read_write_race        A read from 2 cycles before to 3 after a write of th
                             which both are carried out, new value after
 axil_first_cycle            12 resets with accesses half taken or responses held, an access
                             in the first cycle after each, a reset in an export burst
-axil_commit_holdoff         Shadow and arm writes aimed from 9 cycles before to 2 after timer
-                            commits, with the model, the generation in the responses and the
-                            exports in agreement
+axil_commit_holdoff         Shadow and arm writes aimed from 9 cycles before to 2 after the
+                            rise of ``irq`` at timer commits, with the model, the generation
+                            in the responses and the exports in agreement
 ring_shutdown               Export disabled while an epoch waits, ring registers locked and
                             rewritten, a started export finished
 reset_mid_traffic           Reset during records, queries and an export burst, reset values,
@@ -151,10 +154,10 @@ A second build of the testbench runs the block at the size given by
 ``TB_SMALL_PARAMS`` in ``dv/tb/tests_small.mk`` (4/128/1024). The environment
 takes the sizes from the testbench parameters, checks GEOMETRY and the end of
 the matrix registers, and sizes the model, the slot checks and the hashes
-from them. Test ``small_<name>`` runs the body of test ``<name>`` and passes
-only on a reduced-size build, and a test written for the default size stops
-with an error at any other size. The reduced-size tests are listed in the
-following table.
+from them. Each reduced-size test runs the body of a default-size test and
+passes only on a reduced-size build, and a test written for the default size
+alone stops with an error at any other size. The reduced-size tests are listed
+in the following table.
 
 ==============================  ==============================================
 Test                            Body
@@ -171,14 +174,14 @@ small_vplus_saturation_packets  vplus_saturation_packets
 Every reduced-size test compares every response, slot and completion record
 with the model, as at the default size.
 
-The scoreboard places each commit of a top-level test in the cycle predicted from the timer,
-the swap commands and the completion response of the other bank, or seen
-through a held CLOSED read or the rise of ``irq``. Register writes are placed
-by their carry-out cycle and the hold window, and the generation is checked,
-not fitted. Only the commit cycle of a waiting swap, the epoch of a record or
-query accepted in the two cycles before a commit, and a shadow write in the
-two cycles before a waiting swap are taken from the design, within the bounds
-of the specification.
+The scoreboard places each commit of a top-level test in the cycle predicted
+from the timer, the swap commands and the completion response of the other
+bank, or seen through a held CLOSED read or the rise of ``irq``. Register
+writes are placed by their carry-out cycle and the hold window, and the
+generation is checked, not fitted. Only the commit cycle of a waiting swap, the
+epoch of a record or query accepted in the two cycles before a commit, and a
+shadow write in the two cycles before a waiting swap are taken from the design,
+within the bounds of the specification.
 
 3. Cover Points
 ===============
@@ -227,12 +230,13 @@ streams, reserve room before each read.
 
 ``make formal`` runs SymbiYosys on two harnesses in ``dv/formal/``. The task
 order_prove is proved by k-induction, and every other task is a bounded check
-from reset. A failed, undecided or timed-out task fails the target.
+or a cover search from reset. A failed, undecided or timed-out task fails the
+target.
 
 The core harness drives sre_heavy, sre_light and sre_query at 2/4/64 with a
 pool of four keys whose heavy and light indices are free constants, free
-lengths, units, λ, count mode, tags and bank switches, and queries mixed in,
-at one operation per cycle. It clears both banks through the maintenance
+lengths, units, λ, count mode and tags, one free bank switch, and queries mixed
+in, at one operation per cycle. It clears both banks through the maintenance
 channel and then runs the operations against a sequential reference that
 applies each operation whole in its own cycle to its own tables. Two groups
 of checks can be enabled separately.
@@ -251,25 +255,27 @@ lagged copy of the tables. In every cycle after the clear, every bucket word
 both banks must equal the lagged copy. Once no operation has been issued for
 8 cycles, the lost-unit and rounding tallies of both banks and the counts of
 evictions, vote+ saturations and light saturations must equal the reference.
-Properties 1 and 3 are asserted on the reference in every cycle, and they
-reach the design through the word equality, as follows.
+Invariants 1 and 3 of the specification (section 6.4) are asserted on the
+reference in every cycle, and they reach the design through the word
+equality, as follows.
 
-- Row sum (property 1). The reference tables start empty, and a record
+- Row sum (invariant 1). The reference tables start empty, and a record
   writes one bucket and at most one counter in each row. The harness asserts
   that the record changes exactly one counter of each row and that the
   change of the counter, the lost units, the rounding tally in byte mode and
   the vote+ of the written bucket adds up to the increment of the record.
   The sum therefore equals the epoch total after every step. A sum over all
   counters in every cycle is out of reach of the solver.
-- Single ownership (property 3). No key owns more than one valid bucket of
+- Single ownership (invariant 3). No key owns more than one valid bucket of
   a bank in the reference tables in any cycle.
-- Table equality (property 4). The bucket and light words of the design equal
-  those of the reference, so the design satisfies properties 1 and 3
-  whenever the pipeline is quiet.
+- Table equality. The bucket and light words of the design equal those of
+  the reference, so the design satisfies invariants 1 and 3 whenever the
+  pipeline is quiet.
 
-The deeper read-back tasks also read one word at a free address and bank
-through the maintenance port after the drain, and compare it with the
-reference. Because the address is free, a pass covers every word.
+The read-back tasks core_state and core_state_bytes of ``make formal-deep``
+also read one word at a free address and bank through the maintenance port
+after the drain, and compare it with the reference. Because the address is
+free, a pass covers every word.
 
 The order harness drives sre_top at 2/4/64 with free records, free queries
 and tags, a free ``m_axis_rsp_tready`` and swap commands. Any query can be
@@ -308,11 +314,14 @@ core_cover              32     The cover statements of the core harness, both   
 core_reinstall_cover    29     Cover of the DD-1 re-install                       19
 core_packet_cover       26     At the parameters of core_packet, a compared       24
                                response for the tracked key, found
-core_bytes_cover        26     The same in byte mode, and a compared light        26
-                               update with rounding, which is unreached, so the
-                               task fails and is left out of ``make formal``
+core_bytes_cover        26     The same in byte mode                              25
 core_evict_query_cover  29     At the parameters of core_evict_query, the         13
                                compared response for the evicted tracked key
+core_evict_bytes_cover  29     At the parameters of core_evict_bytes, a           39
+                               compared light update with rounding for an
+                               eviction and for a charge, and the compared
+                               response for the evicted tracked key, taken
+                               from its light counters
 order_prove             20     Query order by k-induction (closes at 15),         46
                                two-bit tags
 order                   40     Query order at full tag width, whole stalled beat  246
@@ -327,21 +336,24 @@ far faster than yices. All other tasks use yices.
 
 The proofs leave the following out.
 
-- Properties 1 and 3 and the table equality are proved in CI only for the
-  two fixed shapes, one in each count mode. The tasks core_packet_tables and
-  core_bytes_tables of ``make formal-deep`` check the tables for two free
-  operations.
+- Invariants 1 and 3 and the table equality are checked in CI, to depth 29,
+  only for the two fixed shapes, one in each count mode. The tasks
+  core_packet_tables and core_bytes_tables of ``make formal-deep`` check the
+  tables for two free operations.
 - No table task saturates a light counter, so the lost-unit tally stays zero
-  wherever the row sum is proved. Light saturation is reached only by
+  wherever the row sum is checked. Light saturation is reached only by
   core_cover, which runs no table checks.
-- Vote+ stays below 2^18 within these depths, so every proof covers the
+- Vote+ stays below 2^19 within these depths, so every task checks the
   unsaturated vote+ range only, and the 41-bit eviction compare of DR-6 is
   exercised only with the small products reachable there.
-- No free run in CI reaches an eviction. core_bytes_cover shows that
-  core_bytes never reaches a light update with two operations, so the units
-  and the rounding of byte-mode light updates are compared in CI only by
-  core_evict_bytes. Three operations reach one, at a cost that keeps that
-  task out of CI.
+- No free run in CI reaches a light update. With two sub-tables a record
+  goes to the light part only when both buckets of its set hold other keys,
+  which takes a third record, or when its vote+ overflows, which two records
+  cannot do. The units and the rounding of byte-mode light updates are
+  therefore compared in CI only by core_evict_bytes, and
+  core_evict_bytes_cover shows that it reaches a rounded eviction and a
+  rounded charge. The only three-operation task, core_packet3 of
+  ``make formal-deep``, runs in packet mode.
 - The order harness gives every record the same key with zero matrices, so
   every record hits one bucket set. Export stays disabled, the only AXI4-Lite
   traffic is swap writes, and the only reset is at the start. order_prove
