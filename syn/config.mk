@@ -80,6 +80,18 @@ export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.60
 
 # -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# The hash unit loads the matrix columns and the export unit the RAM read data
+# and the hand-over fields from their ports straight into flops. Hold repair
+# after CTS needs more buffers there than the flow allows by default, so these
+# units repair in a step of their own with a larger buffer budget.
+CTS_REPAIR_UNITS            := sre_hash sre_export
+cts_repair                   = $(filter $(PNR_UNIT),$(CTS_REPAIR_UNITS))
+export SKIP_CTS_REPAIR_TIMING = $(if $(cts_repair),1,0)
+export POST_CTS_TCL          = $(if $(cts_repair),$(SYN_DIR)/cts_repair.tcl)
+
+# -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
 export CORNER               = WC
