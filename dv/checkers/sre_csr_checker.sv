@@ -378,7 +378,7 @@ module sre_csr_checker #(
 
   a_ring_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-      ring_reset == (write_done && s_axil_bresp == `SRE_RESP_OKAY &&
+      $past(ring_reset) == (write_done && s_axil_bresp == `SRE_RESP_OKAY &&
                      (write_addr == `SRE_REG_RING_COUNT || write_addr == `SRE_REG_SLOT_STRIDE)))
   else $error("sre_csr: ring_reset does not follow an accepted slot count or stride write");
 
@@ -391,7 +391,7 @@ module sre_csr_checker #(
   else $error("sre_csr: consumer index changed without an accepted write");
 
   a_consumer_zeroed :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_reset |-> consumer_index == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) ring_reset |=> consumer_index == '0)
   else $error("sre_csr: consumer index not zeroed with ring_reset");
 
   // ---------------------------------------------------------------------------

@@ -169,7 +169,6 @@ module sre_csr #(
   reg  [      DATA_W-COMP_ALIGN-1:0] comp_base_lo_reg;
   reg  [                 DATA_W-1:0] comp_base_hi_reg;
   reg  [                  IDX_W-1:0] consumer_reg;
-  reg                                ring_reset_reg;
 
   // interrupt
   reg  [                  IRQ_W-1:0] irq_status_reg;
@@ -426,10 +425,7 @@ module sre_csr #(
       comp_base_lo_reg <= {(DATA_W - COMP_ALIGN) {1'b0}};
       comp_base_hi_reg <= {DATA_W{1'b0}};
       consumer_reg     <= {IDX_W{1'b0}};
-      ring_reset_reg   <= 1'b0;
     end else begin
-      ring_reset_reg <= write_ok && (write_ring_count || write_slot_stride);
-
       if (write_ok && write_slot_base_lo) begin
         slot_base_lo_reg <= write_data_reg[DATA_W-1:SLOT_ALIGN];
       end
@@ -695,7 +691,7 @@ module sre_csr #(
   assign ring_count          = ring_count_reg;
   assign comp_base           = {comp_base_hi_reg, comp_base_lo_reg, {COMP_ALIGN{1'b0}}};
   assign consumer_index      = consumer_reg;
-  assign ring_reset          = ring_reset_reg;
+  assign ring_reset          = write_ok && (write_ring_count || write_slot_stride);
   assign irq                 = irq_reg;
 
 endmodule
