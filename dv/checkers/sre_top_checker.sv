@@ -28,9 +28,11 @@ module sre_top_checker #(
     input logic [  1:0] s_axil_bresp,
     input logic         s_axil_bvalid,
     input logic         s_axil_bready,
+    input logic         s_axil_arready,
     input logic         s_axil_rvalid,
     input logic         m_axi_awvalid,
     input logic         m_axi_wvalid,
+    input logic         m_axi_wlast,
     input logic         m_axi_bready
 );
 
@@ -384,8 +386,9 @@ module sre_top_checker #(
   a_valid_low_in_reset :
   assert property (@(posedge clk) !rst_n |->
       !m_axis_rsp_tvalid && !s_axil_bvalid && !s_axil_rvalid && !m_axi_awvalid && !m_axi_wvalid
-      && !m_axi_bready)
-  else $error("sre_top: a valid or ready output is high while rst_n is low");
+      && !m_axi_wlast && !m_axi_bready && !s_axis_rec_tready && !s_axis_qry_tready
+      && !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("sre_top: a valid, ready or last output is high while rst_n is low");
 
   final begin
     $display("sre_top_checker: %0d responses in order, %0d bounded by ghost counts, %0d nonzero",
@@ -433,8 +436,10 @@ bind sre_top sre_top_checker #(
     .s_axil_bresp     (s_axil_bresp),
     .s_axil_bvalid    (s_axil_bvalid),
     .s_axil_bready    (s_axil_bready),
+    .s_axil_arready   (s_axil_arready),
     .s_axil_rvalid    (s_axil_rvalid),
     .m_axi_awvalid    (m_axi_awvalid),
     .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wlast      (m_axi_wlast),
     .m_axi_bready     (m_axi_bready)
 );

@@ -24,6 +24,7 @@ package sre_tb_pkg;
   `include "sre_tb_tests_export.svh"
   `include "sre_tb_tests_accuracy.svh"
   `include "sre_tb_tests_axil.svh"
+  `include "sre_tb_tests_audit.svh"
   `include "sre_tb_tests_ring.svh"
 
 endpackage

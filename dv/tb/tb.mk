@@ -31,6 +31,7 @@ TB_CYCLES_install_flag  := 100000
 # each test group adds its tests, seeds and limits in a fragment of its own
 include dv/tb/tests_hazard.mk dv/tb/tests_epoch.mk dv/tb/tests_export.mk \
         dv/tb/tests_accuracy.mk dv/tb/tests_axil.mk
+include dv/tb/tests_audit.mk
 include dv/tb/tests_ring.mk
 
 # The reduced-size tests set TB_SMALL_PARAMS, the parameter overrides of

@@ -179,6 +179,7 @@ module tb_top #(
     sre_tb_tests_export   exports;
     sre_tb_tests_accuracy accuracy;
     sre_tb_tests_axil     axil;
+    sre_tb_tests_audit    audit;
     sre_tb_tests_ring     ring;
 
     ctl.rst_n = 1'b0;
@@ -197,8 +198,9 @@ module tb_top #(
     exports  = new(env, seed);
     accuracy = new(env, seed);
     axil     = new(env, seed);
+    audit    = new(env, seed);
     ring     = new(env, seed);
-    groups   = '{tests, hazard, epochs, exports, accuracy, axil, ring};
+    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring};
     tests    = null;
     body = small_body(name);
     if (body != name && env.default_size())

@@ -103,6 +103,7 @@ module sre_top #(
   wire                                         query_rsp_valid;
   wire                                         export_aw_valid;
   wire                                         export_w_valid;
+  wire                                         export_w_last;
   wire                                         export_b_ready;
   wire                                         csr_b_valid;
   wire                                         csr_r_valid;
@@ -542,7 +543,7 @@ module sre_top #(
       .m_axi_awready        (m_axi_awready),
       .m_axi_wdata          (m_axi_wdata),
       .m_axi_wstrb          (m_axi_wstrb),
-      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_wlast          (export_w_last),
       .m_axi_wvalid         (export_w_valid),
       .m_axi_wready         (m_axi_wready),
       .m_axi_bid            (m_axi_bid),
@@ -649,6 +650,7 @@ module sre_top #(
   assign m_axis_rsp_tvalid = rst_n && query_rsp_valid;
   assign m_axi_awvalid     = rst_n && export_aw_valid;
   assign m_axi_wvalid      = rst_n && export_w_valid;
+  assign m_axi_wlast       = rst_n && export_w_last;
   assign m_axi_bready      = rst_n && export_b_ready;
   assign s_axil_bvalid     = rst_n && csr_b_valid;
   assign s_axil_rvalid     = rst_n && csr_r_valid;
