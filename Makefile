@@ -92,6 +92,7 @@ export_SOURCES := rtl/common/sre_ram_1r1w.v \
                   rtl/common/sre_skid_buffer.v \
                   rtl/core/sre_export_stream.v \
                   rtl/core/sre_export_writer.v \
+                  rtl/core/sre_export_sweep.v \
                   rtl/core/sre_export.v \
                   $(SIM_MODELS) \
                   $(COMMON_CHECKERS) \

@@ -24,6 +24,7 @@ rtl/core/sre_query.v
 rtl/core/sre_epoch.v
 rtl/core/sre_export_stream.v
 rtl/core/sre_export_writer.v
+rtl/core/sre_export_sweep.v
 rtl/core/sre_export.v
 rtl/core/sre_csr.v
 rtl/core/sre_top.v

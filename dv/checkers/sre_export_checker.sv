@@ -2,6 +2,8 @@
 // sre_export_checker.sv : AXI4, ring and sweep checks for sre_export
 // =============================================================================
 
+`include "sre_defs.vh"
+
 module sre_export_checker #(
     parameter int MAX_OUTSTANDING = 64,
     parameter int LIGHT_DEPTH     = 8192,
@@ -490,7 +492,7 @@ module sre_export_checker #(
 endmodule
 
 bind sre_export sre_export_checker #(
-    .LIGHT_DEPTH(LIGHT_WORDS),
+    .LIGHT_DEPTH(`SRE_LIGHT_DEPTH(LIGHT_COUNTERS)),
     .HEAVY_DEPTH(HEAVY_DEPTH)
 ) u_sre_export_checker (
     .clk(clk),

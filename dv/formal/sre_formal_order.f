@@ -21,6 +21,7 @@ sre_query.v
 sre_epoch.v
 sre_export_stream.v
 sre_export_writer.v
+sre_export_sweep.v
 sre_export.v
 sre_csr.v
 sre_top.v

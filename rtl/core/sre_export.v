@@ -90,22 +90,21 @@ module sre_export #(
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam BEAT_ADDR_W = `SRE_AXI_ADDR_W - 6;
-  localparam PAGE_ADDR_W = `SRE_AXI_ADDR_W - 12;
-  localparam PAGE_BEATS = 64;
+  localparam BEAT_OFFSET_W = $clog2(`SRE_AXI_STRB_W);
+  localparam PAGE_OFFSET_W = 12;
+  localparam PAGE_BEAT_W = PAGE_OFFSET_W - BEAT_OFFSET_W;
+  localparam BEAT_ADDR_W = `SRE_AXI_ADDR_W - BEAT_OFFSET_W;
+  localparam PAGE_ADDR_W = `SRE_AXI_ADDR_W - PAGE_OFFSET_W;
+  localparam PAGE_BEATS = 1 << PAGE_BEAT_W;
   localparam STRIDE_W = 20;
   localparam OFFSET_W = STRIDE_W + `SRE_RING_IDX_W;
-  localparam HEAVY_ADDR_W = `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
-  localparam ADDR_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
-  localparam LIGHT_WORDS = `SRE_LIGHT_DEPTH(LIGHT_COUNTERS);
   localparam ZERO_COUNT_W = `SRE_ZERO_COUNT_W(LIGHT_COUNTERS);
-  localparam WORD_ZERO_W = 4;
   localparam BLOCK_WORDS = 8;
   localparam BLOCK_BEATS = 2;
   localparam MAX_BURST_BEATS = 8;
   localparam STREAM_PAIRS = 8;
-  localparam [0:0] PAIR_PER_INDEX = HEAVY_TABLES != 2;
   localparam OUTSTANDING_BURSTS = 64;
+  localparam [`SRE_RING_IDX_W-1:0] MIN_RING_COUNT = 2;
   localparam STREAMS = 3;
   localparam STREAM_HEAVY = 0;
   localparam STREAM_LIGHT_LOW = 1;
@@ -116,15 +115,6 @@ module sre_export #(
   // alone and form the rest. A heavy depth below one block of eight words
   // leaves every light word to the light-only visits.
   localparam LIGHT_LOW_WORDS = (HEAVY_DEPTH >= BLOCK_WORDS) ? HEAVY_DEPTH : 0;
-  localparam LIGHT_HIGH_WORDS = LIGHT_WORDS - LIGHT_LOW_WORDS;
-  localparam [0:0] LIGHT_WITH_HEAVY = LIGHT_LOW_WORDS != 0;
-  localparam [0:0] LIGHT_HIGH_EMPTY = LIGHT_HIGH_WORDS == 0;
-  localparam LIGHT_HIGH_FIRST_WORD = LIGHT_LOW_WORDS % LIGHT_WORDS;
-  localparam HEAVY_RATIO_VALUE = LIGHT_HIGH_WORDS / HEAVY_DEPTH;
-  localparam [ADDR_W-1:0] LIGHT_HIGH_FIRST = LIGHT_HIGH_FIRST_WORD[ADDR_W-1:0];
-  localparam [ADDR_W:0] HEAVY_END = HEAVY_DEPTH[ADDR_W:0];
-  localparam [ADDR_W-1:0] HEAVY_RATIO = HEAVY_RATIO_VALUE[ADDR_W-1:0];
-  localparam [2:0] BLOCK_LAST = 3'd7;
 
   // Slot layout in beats
   localparam HEAVY_BEATS = `SRE_HEAVY_AREA_BYTES(HEAVY_TABLES, HEAVY_DEPTH) / 64;
@@ -140,11 +130,11 @@ module sre_export #(
   localparam [PAGE_ADDR_W-1:0] LIGHT_LOW_PAGE = {
     {(PAGE_ADDR_W - 32) {1'b0}}, LIGHT_LOW_PAGES[31:0]
   };
-  localparam [5:0] LIGHT_LOW_PAGE_BEAT = LIGHT_LOW_BEAT_IN_PAGE[5:0];
+  localparam [PAGE_BEAT_W-1:0] LIGHT_LOW_PAGE_BEAT = LIGHT_LOW_BEAT_IN_PAGE[PAGE_BEAT_W-1:0];
   localparam [PAGE_ADDR_W-1:0] LIGHT_HIGH_PAGE = {
     {(PAGE_ADDR_W - 32) {1'b0}}, LIGHT_HIGH_PAGES[31:0]
   };
-  localparam [5:0] LIGHT_HIGH_PAGE_BEAT = LIGHT_HIGH_BEAT_IN_PAGE[5:0];
+  localparam [PAGE_BEAT_W-1:0] LIGHT_HIGH_PAGE_BEAT = LIGHT_HIGH_BEAT_IN_PAGE[PAGE_BEAT_W-1:0];
 
   // Every stream starts and ends on a burst boundary, and a burst is at most
   // 512 bytes, so no burst crosses a 4 KiB page.
@@ -233,14 +223,14 @@ module sre_export #(
 
   // Slot addresses are 4 KiB aligned and completion records 64-byte aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               11:0] unused_slot_base_low;
-  wire [               11:0] unused_slot_stride_low;
-  wire [                5:0] unused_comp_base_low;
+  wire [  PAGE_OFFSET_W-1:0] unused_slot_base_low;
+  wire [  PAGE_OFFSET_W-1:0] unused_slot_stride_low;
+  wire [  BEAT_OFFSET_W-1:0] unused_comp_base_low;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_slot_base_low   = slot_base[11:0];
-  assign unused_slot_stride_low = slot_stride[11:0];
-  assign unused_comp_base_low   = comp_base[5:0];
+  assign unused_slot_base_low   = slot_base[PAGE_OFFSET_W-1:0];
+  assign unused_slot_stride_low = slot_stride[PAGE_OFFSET_W-1:0];
+  assign unused_comp_base_low   = comp_base[BEAT_OFFSET_W-1:0];
 
   reg  [    BEAT_ADDR_W-1:0] comp_addr_reg;
 
@@ -256,7 +246,7 @@ module sre_export #(
 
   assign producer_inc    = producer_reg + 1'b1;
   assign producer_follow = (producer_inc == ring_count) ? {`SRE_RING_IDX_W{1'b0}} : producer_inc;
-  assign ring_full       = (ring_count < 16'd2) || (producer_follow == consumer_index);
+  assign ring_full       = (ring_count < MIN_RING_COUNT) || (producer_follow == consumer_index);
 
   assign deciding        = (state_reg == ST_IDLE && export_start) || state_reg == ST_WAIT;
   assign drop            = deciding && !export_enable;
@@ -283,316 +273,92 @@ module sre_export #(
 
   // Settings latched at the claim
   always @(posedge clk) begin
-    if (claim) begin
-      stride_reg <= slot_stride[31:12];
-      slot_count_reg <= ring_count;
+    if (!rst_n) begin
+      stride_reg       <= {STRIDE_W{1'b0}};
+      slot_count_reg   <= {`SRE_RING_IDX_W{1'b0}};
+      light_enable_reg <= 1'b0;
+    end else if (claim) begin
+      stride_reg       <= slot_stride[PAGE_OFFSET_W+:STRIDE_W];
+      slot_count_reg   <= ring_count;
       light_enable_reg <= light_enable;
-      slot_page_reg    <= slot_base[`SRE_AXI_ADDR_W-1:12] + {{(PAGE_ADDR_W - OFFSET_W) {1'b0}}, slot_offset_reg};
-      comp_addr_reg    <= comp_base[`SRE_AXI_ADDR_W-1:6] + {{(BEAT_ADDR_W - `SRE_RING_IDX_W) {1'b0}}, producer_reg};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sweep issue
-  // ---------------------------------------------------------------------------
-  reg  [HEAVY_ADDR_W-1:0] heavy_addr_reg;
-  reg                     heavy_done_reg;
-  reg  [      ADDR_W-1:0] light_addr_reg;
-  reg                     light_done_reg;
-
-  reg                     rd_heavy_reg;
-  reg                     rd_light_reg;
-  reg  [      ADDR_W-1:0] rd_addr_reg;
-
-  wire                    sweeping;
-  wire                    heavy_credit;
-  wire                    light_low_credit;
-  wire                    light_high_credit;
-  wire                    heavy_block_end;
-  wire                    light_block_end;
-  wire                    heavy_can;
-  wire                    light_can;
-  wire                    heavy_behind;
-  wire                    pick_heavy;
-  wire                    pick_light;
-  wire                    heavy_spaced;
-  wire [      ADDR_W-1:0] heavy_addr_wide;
-
-  generate
-    if (LIGHT_WITH_HEAVY) begin : g_light_with_heavy
-      assign heavy_block_end = heavy_addr_reg[2:0] == BLOCK_LAST;
-    end else begin : g_heavy_alone
-      assign heavy_block_end = 1'b0;
-    end
-
-    if (ADDR_W > HEAVY_ADDR_W) begin : g_heavy_addr_pad
-      assign heavy_addr_wide = {{(ADDR_W - HEAVY_ADDR_W) {1'b0}}, heavy_addr_reg};
-    end else begin : g_heavy_addr_full
-      assign heavy_addr_wide = heavy_addr_reg;
-    end
-  endgenerate
-
-  assign sweeping = state_reg == ST_SWEEP;
-  assign light_block_end = light_addr_reg[2:0] == BLOCK_LAST;
-
-  // A stream buffer writes a pair over two cycles, so with four sub-tables,
-  // where every bucket index fills a pair, heavy reads are two cycles apart.
-  assign heavy_spaced = !(PAIR_PER_INDEX && rd_heavy_reg);
-
-  assign heavy_can = sweeping && !heavy_done_reg && heavy_credit && heavy_spaced &&
-      (!light_enable_reg || !heavy_block_end || light_low_credit);
-  assign light_can = sweeping && !light_done_reg &&
-      (!light_enable_reg || !light_block_end || light_high_credit);
-
-  // Light-only visits are spread evenly between the heavy visits, three per
-  // heavy visit at the default size, which keeps W near three quarters busy.
-  // A heavy visit held back by credits takes priority until it has caught up.
-  generate
-    if (LIGHT_HIGH_EMPTY) begin : g_heavy_only
-      assign heavy_behind = 1'b1;
-    end else begin : g_heavy_paced
-      wire [ADDR_W-1:0] heavy_visits_scaled;
-      wire [ADDR_W-1:0] light_visits;
-
-      assign heavy_visits_scaled = heavy_addr_wide * HEAVY_RATIO;
-      assign light_visits = light_addr_reg - LIGHT_HIGH_FIRST;
-      assign heavy_behind = heavy_visits_scaled <= light_visits;
-    end
-  endgenerate
-
-  assign pick_heavy = heavy_can && (heavy_behind || !light_can);
-  assign pick_light = light_can && !pick_heavy;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      heavy_addr_reg <= {HEAVY_ADDR_W{1'b0}};
-      heavy_done_reg <= 1'b0;
-      light_addr_reg <= {ADDR_W{1'b0}};
-      light_done_reg <= 1'b0;
-    end else if (state_reg == ST_SETUP) begin
-      heavy_addr_reg <= {HEAVY_ADDR_W{1'b0}};
-      heavy_done_reg <= 1'b0;
-      light_addr_reg <= LIGHT_HIGH_FIRST;
-      light_done_reg <= LIGHT_HIGH_EMPTY;
-    end else if (drop) begin
-      light_addr_reg <= {ADDR_W{1'b0}};
-      light_done_reg <= 1'b0;
-    end else begin
-      if (pick_heavy) begin
-        heavy_addr_reg <= heavy_addr_reg + 1'b1;
-        heavy_done_reg <= heavy_addr_reg == {HEAVY_ADDR_W{1'b1}};
-      end
-      if (pick_light || (state_reg == ST_DROP && !light_done_reg)) begin
-        light_addr_reg <= light_addr_reg + 1'b1;
-        light_done_reg <= light_addr_reg == {ADDR_W{1'b1}};
-      end
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_heavy_reg <= 1'b0;
-      rd_light_reg <= 1'b0;
-    end else begin
-      rd_heavy_reg <= pick_heavy;
-      rd_light_reg <= (pick_heavy && LIGHT_WITH_HEAVY) || pick_light;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pick_heavy) begin
-      rd_addr_reg <= heavy_addr_wide;
-    end else if (pick_light) begin
-      rd_addr_reg <= light_addr_reg;
-    end
-  end
-
-  assign exp_maint_bank        = bank_reg;
-  assign exp_maint_heavy_rd_en = rd_heavy_reg;
-  assign exp_maint_light_rd_en = rd_light_reg;
-  assign exp_maint_rd_addr     = rd_addr_reg;
-
-  // ---------------------------------------------------------------------------
-  // Read pipeline and clear behind it
-  // ---------------------------------------------------------------------------
-  // Stage 3 lines up with the read data. The clear is issued one cycle later,
-  // once the data has been captured, so a read never meets its own clear.
-  reg               p1_valid_reg;
-  reg               p2_valid_reg;
-  reg               p3_valid_reg;
-  reg               p1_heavy_reg;
-  reg               p2_heavy_reg;
-  reg               p3_heavy_reg;
-  reg  [ADDR_W-1:0] p1_addr_reg;
-  reg  [ADDR_W-1:0] p2_addr_reg;
-  reg  [ADDR_W-1:0] p3_addr_reg;
-
-  reg               wr_heavy_reg;
-  reg               wr_light_reg;
-  reg  [ADDR_W-1:0] wr_addr_reg;
-
-  wire              p3_light;
-  wire              drop_write;
-  wire              drop_heavy;
-
-  assign p3_light   = p3_valid_reg && (!p3_heavy_reg || LIGHT_WITH_HEAVY);
-  assign drop_write = state_reg == ST_DROP && !light_done_reg;
-  assign drop_heavy = {1'b0, light_addr_reg} < HEAVY_END;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      p1_valid_reg <= 1'b0;
-      p2_valid_reg <= 1'b0;
-      p3_valid_reg <= 1'b0;
-      wr_heavy_reg <= 1'b0;
-      wr_light_reg <= 1'b0;
-    end else begin
-      p1_valid_reg <= rd_heavy_reg || rd_light_reg;
-      p2_valid_reg <= p1_valid_reg;
-      p3_valid_reg <= p2_valid_reg;
-      wr_heavy_reg <= (p3_valid_reg && p3_heavy_reg) || (drop_write && drop_heavy);
-      wr_light_reg <= p3_light || drop_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    p1_heavy_reg <= rd_heavy_reg;
-    p2_heavy_reg <= p1_heavy_reg;
-    p3_heavy_reg <= p2_heavy_reg;
-    p1_addr_reg  <= rd_addr_reg;
-    p2_addr_reg  <= p1_addr_reg;
-    p3_addr_reg  <= p2_addr_reg;
-    wr_addr_reg  <= drop_write ? light_addr_reg : p3_addr_reg;
-  end
-
-  assign exp_maint_heavy_wr_en = wr_heavy_reg;
-  assign exp_maint_light_wr_en = wr_light_reg;
-  assign exp_maint_wr_addr     = wr_addr_reg;
-
-  // ---------------------------------------------------------------------------
-  // Light blocks
-  // ---------------------------------------------------------------------------
-  reg  [  `SRE_AXI_DATA_W-1:0] low_row0_reg;
-  reg  [  `SRE_AXI_DATA_W-1:0] low_row1_reg;
-  reg  [  `SRE_AXI_DATA_W-1:0] high_row0_reg;
-  reg  [  `SRE_AXI_DATA_W-1:0] high_row1_reg;
-  reg                          low_push_reg;
-  reg                          high_push_reg;
-
-  wire [`SRE_LIGHT_WORD_W-1:0] row0_word;
-  wire [`SRE_LIGHT_WORD_W-1:0] row1_word;
-  wire                         word_block_end;
-
-  assign row0_word      = light_maint_rd_data[0+:`SRE_LIGHT_WORD_W];
-  assign row1_word      = light_maint_rd_data[`SRE_LIGHT_WORD_W+:`SRE_LIGHT_WORD_W];
-  assign word_block_end = p3_addr_reg[2:0] == BLOCK_LAST;
-
-  // Words shift in from the top, so word 8k sits in the low bits at the end
-  always @(posedge clk) begin
-    if (p3_light && p3_heavy_reg) begin
-      low_row0_reg <= {row0_word, low_row0_reg[`SRE_AXI_DATA_W-1:`SRE_LIGHT_WORD_W]};
-      low_row1_reg <= {row1_word, low_row1_reg[`SRE_AXI_DATA_W-1:`SRE_LIGHT_WORD_W]};
-    end
-    if (p3_light && !p3_heavy_reg) begin
-      high_row0_reg <= {row0_word, high_row0_reg[`SRE_AXI_DATA_W-1:`SRE_LIGHT_WORD_W]};
-      high_row1_reg <= {row1_word, high_row1_reg[`SRE_AXI_DATA_W-1:`SRE_LIGHT_WORD_W]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      low_push_reg  <= 1'b0;
-      high_push_reg <= 1'b0;
-    end else begin
-      low_push_reg  <= p3_light && p3_heavy_reg && word_block_end && light_enable_reg;
-      high_push_reg <= p3_light && !p3_heavy_reg && word_block_end && light_enable_reg;
+    if (claim) begin
+      slot_page_reg <= slot_base[`SRE_AXI_ADDR_W-1:PAGE_OFFSET_W] + {{(PAGE_ADDR_W - OFFSET_W) {1'b0}}, slot_offset_reg};
+      comp_addr_reg <= comp_base[`SRE_AXI_ADDR_W-1:BEAT_OFFSET_W] + {{(BEAT_ADDR_W - `SRE_RING_IDX_W) {1'b0}}, producer_reg};
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Zero counters
+  // Bank sweep
   // ---------------------------------------------------------------------------
-  reg  [ WORD_ZERO_W-1:0] word_zero0_reg;
-  reg  [ WORD_ZERO_W-1:0] word_zero1_reg;
-  reg                     word_zero_valid_reg;
-  reg  [ZERO_COUNT_W-1:0] zero0_reg;
-  reg  [ZERO_COUNT_W-1:0] zero1_reg;
-
-  wire [ WORD_ZERO_W-1:0] word_zero0;
-  wire [ WORD_ZERO_W-1:0] word_zero1;
-
-  // Zero counters in one light word, eight 8-bit or four 16-bit
-  function [WORD_ZERO_W-1:0] word_zeros;
-    input count_bytes;
-    input [`SRE_LIGHT_WORD_W-1:0] word;
-    reg [7:0] byte_zero;
-    integer index;
-    begin
-      for (index = 0; index < 8; index = index + 1) begin
-        byte_zero[index] = word[8*index+:8] == 8'd0;
-      end
-      word_zeros = {WORD_ZERO_W{1'b0}};
-      for (index = 0; index < 8; index = index + 2) begin
-        if (count_bytes) begin
-          word_zeros = word_zeros + {3'b000, byte_zero[index] && byte_zero[index+1]};
-        end else begin
-          word_zeros = word_zeros + {3'b000, byte_zero[index]} + {3'b000, byte_zero[index+1]};
-        end
-      end
-    end
-  endfunction
-
-  assign word_zero0 = word_zeros(count_mode_reg, row0_word);
-  assign word_zero1 = word_zeros(count_mode_reg, row1_word);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      word_zero_valid_reg <= 1'b0;
-    end else begin
-      word_zero_valid_reg <= p3_light;
-    end
-  end
-
-  always @(posedge clk) begin
-    word_zero0_reg <= word_zero0;
-    word_zero1_reg <= word_zero1;
-    if (state_reg == ST_SETUP) begin
-      zero0_reg <= {ZERO_COUNT_W{1'b0}};
-      zero1_reg <= {ZERO_COUNT_W{1'b0}};
-    end else if (word_zero_valid_reg) begin
-      zero0_reg <= zero0_reg + {{(ZERO_COUNT_W - WORD_ZERO_W) {1'b0}}, word_zero0_reg};
-      zero1_reg <= zero1_reg + {{(ZERO_COUNT_W - WORD_ZERO_W) {1'b0}}, word_zero1_reg};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Heavy beats
-  // ---------------------------------------------------------------------------
+  wire                         sweep_setup;
+  wire                         sweeping;
+  wire                         dropping;
+  wire                         heavy_credit;
+  wire                         light_low_credit;
+  wire                         light_high_credit;
   wire                         heavy_reserve;
   wire                         heavy_push;
   wire [2*`SRE_AXI_DATA_W-1:0] heavy_pair;
+  wire                         light_low_reserve;
+  wire                         light_low_push;
+  wire [2*`SRE_AXI_DATA_W-1:0] light_low_pair;
+  wire                         light_high_reserve;
+  wire                         light_high_push;
+  wire [2*`SRE_AXI_DATA_W-1:0] light_high_pair;
+  wire [     ZERO_COUNT_W-1:0] zero0;
+  wire [     ZERO_COUNT_W-1:0] zero1;
+  wire                         sweep_end;
+  wire                         drop_end;
 
-  // With two sub-tables one bucket index fills one beat, so the beats of an
-  // even and the next odd index are pushed together as one pair.
-  generate
-    if (HEAVY_TABLES == 2) begin : g_heavy_index_pair
-      reg [`SRE_AXI_DATA_W-1:0] heavy_even_reg;
+  assign sweep_setup = state_reg == ST_SETUP;
+  assign sweeping    = state_reg == ST_SWEEP;
+  assign dropping    = state_reg == ST_DROP;
 
-      always @(posedge clk) begin
-        if (p3_valid_reg && p3_heavy_reg && !p3_addr_reg[0]) begin
-          heavy_even_reg <= heavy_maint_rd_data;
-        end
-      end
+  sre_export_sweep #(
+      .HEAVY_TABLES   (HEAVY_TABLES),
+      .HEAVY_DEPTH    (HEAVY_DEPTH),
+      .LIGHT_COUNTERS (LIGHT_COUNTERS),
+      .LIGHT_LOW_WORDS(LIGHT_LOW_WORDS)
+  ) u_sweep (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sweep_setup       (sweep_setup),
+      .sweeping          (sweeping),
+      .drop_start        (drop),
+      .dropping          (dropping),
+      .count_mode        (count_mode_reg),
+      .light_enable      (light_enable_reg),
+      .heavy_rd_en       (exp_maint_heavy_rd_en),
+      .light_rd_en       (exp_maint_light_rd_en),
+      .rd_addr           (exp_maint_rd_addr),
+      .heavy_wr_en       (exp_maint_heavy_wr_en),
+      .light_wr_en       (exp_maint_light_wr_en),
+      .wr_addr           (exp_maint_wr_addr),
+      .heavy_rd_data     (heavy_maint_rd_data),
+      .light_rd_data     (light_maint_rd_data),
+      .heavy_credit      (heavy_credit),
+      .heavy_reserve     (heavy_reserve),
+      .heavy_push        (heavy_push),
+      .heavy_pair        (heavy_pair),
+      .light_low_credit  (light_low_credit),
+      .light_low_reserve (light_low_reserve),
+      .light_low_push    (light_low_push),
+      .light_low_pair    (light_low_pair),
+      .light_high_credit (light_high_credit),
+      .light_high_reserve(light_high_reserve),
+      .light_high_push   (light_high_push),
+      .light_high_pair   (light_high_pair),
+      .zero0             (zero0),
+      .zero1             (zero1),
+      .sweep_end         (sweep_end),
+      .drop_end          (drop_end)
+  );
 
-      assign heavy_reserve = pick_heavy && heavy_addr_reg[0];
-      assign heavy_push    = p3_valid_reg && p3_heavy_reg && p3_addr_reg[0];
-      assign heavy_pair    = {heavy_maint_rd_data, heavy_even_reg};
-    end else begin : g_heavy_index_beats
-      assign heavy_reserve = pick_heavy;
-      assign heavy_push    = p3_valid_reg && p3_heavy_reg;
-      assign heavy_pair    = heavy_maint_rd_data;
-    end
-  endgenerate
+  assign exp_maint_bank = bank_reg;
 
   // ---------------------------------------------------------------------------
   // Beat streams
@@ -611,15 +377,17 @@ module sre_export #(
   wire [                STREAMS-1:0] beat_pop;
 
   assign stream_reserve[STREAM_HEAVY] = heavy_reserve;
-  assign stream_reserve[STREAM_LIGHT_LOW] = pick_heavy && heavy_block_end && light_enable_reg;
-  assign stream_reserve[STREAM_LIGHT_HIGH] = pick_light && light_block_end && light_enable_reg;
+  assign stream_reserve[STREAM_LIGHT_LOW] = light_low_reserve;
+  assign stream_reserve[STREAM_LIGHT_HIGH] = light_high_reserve;
 
   assign stream_push[STREAM_HEAVY] = heavy_push;
-  assign stream_push[STREAM_LIGHT_LOW] = low_push_reg;
-  assign stream_push[STREAM_LIGHT_HIGH] = high_push_reg;
+  assign stream_push[STREAM_LIGHT_LOW] = light_low_push;
+  assign stream_push[STREAM_LIGHT_HIGH] = light_high_push;
 
   assign stream_start = {STREAMS{state_reg == ST_SETUP}};
-  assign stream_start_addr[STREAM_HEAVY*BEAT_ADDR_W+:BEAT_ADDR_W] = {slot_page_reg, 6'b000000};
+  assign stream_start_addr[STREAM_HEAVY*BEAT_ADDR_W+:BEAT_ADDR_W] = {
+    slot_page_reg, {PAGE_BEAT_W{1'b0}}
+  };
   assign stream_start_addr[STREAM_LIGHT_LOW*BEAT_ADDR_W+:BEAT_ADDR_W] = {
     slot_page_reg + LIGHT_LOW_PAGE, LIGHT_LOW_PAGE_BEAT
   };
@@ -666,7 +434,7 @@ module sre_export #(
       .credit     (stream_credit[STREAM_LIGHT_LOW]),
       .empty      (stream_empty[STREAM_LIGHT_LOW]),
       .push       (stream_push[STREAM_LIGHT_LOW]),
-      .push_data  ({low_row1_reg, low_row0_reg}),
+      .push_data  (light_low_pair),
       .burst_ready(burst_ready[STREAM_LIGHT_LOW]),
       .burst_addr (burst_addr[STREAM_LIGHT_LOW*BEAT_ADDR_W+:BEAT_ADDR_W]),
       .burst_take (burst_take[STREAM_LIGHT_LOW]),
@@ -688,7 +456,7 @@ module sre_export #(
       .credit     (stream_credit[STREAM_LIGHT_HIGH]),
       .empty      (stream_empty[STREAM_LIGHT_HIGH]),
       .push       (stream_push[STREAM_LIGHT_HIGH]),
-      .push_data  ({high_row1_reg, high_row0_reg}),
+      .push_data  (light_high_pair),
       .burst_ready(burst_ready[STREAM_LIGHT_HIGH]),
       .burst_addr (burst_addr[STREAM_LIGHT_HIGH*BEAT_ADDR_W+:BEAT_ADDR_W]),
       .burst_take (burst_take[STREAM_LIGHT_HIGH]),
@@ -712,8 +480,8 @@ module sre_export #(
     comp_data[`SRE_CMP_LAMBDA_LSB+:`SRE_LAMBDA_W] = lambda_log2_reg;
     comp_data[`SRE_CMP_LIGHT_BIT] = light_enable_reg;
     comp_data[`SRE_CMP_ERROR_BIT] = data_error_reg;
-    comp_data[`SRE_CMP_ZERO0_LSB+:ZERO_COUNT_W] = zero0_reg;
-    comp_data[`SRE_CMP_ZERO1_LSB+:ZERO_COUNT_W] = zero1_reg;
+    comp_data[`SRE_CMP_ZERO0_LSB+:ZERO_COUNT_W] = zero0;
+    comp_data[`SRE_CMP_ZERO1_LSB+:ZERO_COUNT_W] = zero1;
     comp_data[`SRE_CMP_RECORDS_LSB+:`SRE_TOTAL_W] = records_reg;
     comp_data[`SRE_CMP_FILTERED_LSB+:`SRE_TOTAL_W] = filtered_reg;
     comp_data[`SRE_CMP_EVICTIONS_LSB+:`SRE_TOTAL_W] = evictions_reg;
@@ -775,15 +543,9 @@ module sre_export #(
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  wire sweep_end;
-  wire drop_end;
   wire flush_end;
   wire data_resp_error;
 
-  assign sweep_end = sweeping && heavy_done_reg && light_done_reg && !rd_light_reg &&
-      !rd_heavy_reg && !p1_valid_reg && !p2_valid_reg && !p3_valid_reg && !wr_light_reg &&
-      !wr_heavy_reg && !low_push_reg && !high_push_reg && !word_zero_valid_reg;
-  assign drop_end = state_reg == ST_DROP && light_done_reg && !wr_light_reg;
   assign flush_end = state_reg == ST_FLUSH && (&stream_empty) && writer_idle;
   assign comp_ok = state_reg == ST_COMP_WAIT && resp_valid && !resp_error;
   assign comp_error = state_reg == ST_COMP_WAIT && resp_valid && resp_error;

@@ -66,6 +66,7 @@ module sre_export_writer #(
   localparam [`SRE_AXI_LEN_W-1:0] BURST_LEN = LAST_BEAT_INDEX[`SRE_AXI_LEN_W-1:0];
   localparam [BEAT_COUNT_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[BEAT_COUNT_W-1:0];
   localparam [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = MAX_OUTSTANDING;
+  localparam BEAT_OFFSET_W = $clog2(`SRE_AXI_STRB_W);
   localparam [2:0] SIZE_64_BYTES = 3'd6;
   localparam [1:0] BURST_INCR = 2'b01;
   localparam [3:0] CACHE_BUFFERABLE_MODIFIABLE = 4'b0011;
@@ -174,7 +175,7 @@ module sre_export_writer #(
       .m_data (aw_data)
   );
 
-  assign m_axi_awaddr = {aw_data[`SRE_AXI_LEN_W+:BEAT_ADDR_W], 6'b000000};
+  assign m_axi_awaddr = {aw_data[`SRE_AXI_LEN_W+:BEAT_ADDR_W], {BEAT_OFFSET_W{1'b0}}};
   assign m_axi_awlen  = aw_data[0+:`SRE_AXI_LEN_W];
 
   // ---------------------------------------------------------------------------
