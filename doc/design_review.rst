@@ -47,7 +47,7 @@ are listed in the following table.
        epoch exported with its light array, in both count modes. The light
        checker asserts the rounding carried on every update. In the formal
        harness, core_evict_bytes checks in CI that every byte-mode record
-       keeps the row sum with the rounding tally, and that the tables and
+       of its fixed shape keeps the row sum with the rounding tally, and that the tables and
        tallies of the design equal the reference.
    * - DR-3
      - Timer swaps on while software rewrites the matrices. A commit after
@@ -257,7 +257,9 @@ are listed in the following table.
        length does not scale.
      - Moderate
      - The export time at other sizes is stated from its beat count.
-     - Reduced-size test ``small_export``.
+     - Reduced-size test ``small_export`` and unit test ``export_reduced``
+       export at 4/128/1024, where ``C`` equals ``8 B``. No test checks the
+       export time at that size.
 
 5. Review of the RTL and the Verification
 =========================================
@@ -351,3 +353,30 @@ wrongly. The findings are listed in the following table.
      - Each now fails its target, and the test lists are fixed in the
        Makefile.
      - The targets named.
+   * - RR-11
+     - Export one epoch so that PRODUCER reads 1, clear the export enable,
+       then write RING_COUNT or SLOT_STRIDE. A PRODUCER read carried out in
+       the next cycle returned 1, because the ring reset left the CSR one
+       cycle after the write.
+     - Moderate
+     - The ring reset is decoded in the cycle of the write, so both indices
+       are zero from the next cycle.
+     - Test ``axil_ring_reset_read``, which fails on the old RTL.
+   * - RR-12
+     - In the first cycle of a reset ``m_axi_wlast`` could be high with
+       ``m_axi_wvalid`` low, and the top checker checked only the valids and
+       ``m_axi_bready`` in reset, not the readies.
+     - Minor
+     - ``m_axi_wlast`` is gated with ``rst_n`` like the valids.
+     - ``a_valid_low_in_reset`` now covers every ready, valid and
+       ``m_axi_wlast``, and test ``reset_held_valids`` holds every input
+       valid through a reset.
+   * - RR-13
+     - The export's slot count, stride and light-enable registers, latched
+       at a slot claim, had no reset. They steer reservations, pushes and the
+       ring wrap, and were safe only because every use is masked until the
+       first claim. sre_export.v also held about 680 lines of logic.
+     - Minor
+     - The three registers are reset. The bank sweep is a module of its own
+       (sre_export_sweep).
+     - The export unit tests and the top-level export tests.

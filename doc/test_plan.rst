@@ -138,6 +138,22 @@ reset_mid_traffic           Reset during records, queries and an export burst, r
                             then a full epoch
 first_cycle                 Accesses in the first cycle after reset and during initialization
 counters                    Every counter and interrupt cause
+reset_held_valids           Reset in an export burst with a record, a query, a register
+                            write and a read held valid from its first cycle. Every ready
+                            and valid is low in each reset cycle, the accesses are taken in
+                            the second cycle after it, the record and query when
+                            initialization ends, and the next two epochs are exported
+claim_latch                 Light array enable changed during an export and while an epoch
+                            waits for a full ring. The setting at the slot claim decides
+ring_below_two              Slot counts of zero and one keep the ring full until export is
+                            disabled, two exports follow, and a count or stride write resets
+                            both ring indices
+axil_wstrb                  Matrix words, mode, epoch length, interrupt enable and arm bit
+                            written with every strobe pattern take the whole word
+axil_ring_reset_read        RING_COUNT and SLOT_STRIDE writes with export disabled and idle,
+                            PRODUCER at 1 and CONSUMER at 2 or more, and a read of either
+                            index carried out in the write's cycle (old index) and 1 to 3
+                            cycles after it (zero), then an export into slot 0
 accuracy_s08                Zipf trace of skew 0.8
 accuracy_s10                Zipf trace of skew 1.0
 accuracy_s12                Zipf trace of skew 1.2
