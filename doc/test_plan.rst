@@ -12,8 +12,8 @@ Sunrise-ES Test Plan
 The top-level testbench drives sre_top through its ports only. A record source
 and a query source with random gaps, a response sink with random ready, an
 AXI4-Lite driver that takes every address from the C register header, and an
-AXI4 memory with random ready and response delays and error injection surround
-the block. A transaction-level reference model in C, called over DPI-C, gets
+AXI4 memory with random ready and response delays, a random BID on every
+write response and error injection surround the block. A transaction-level reference model in C, called over DPI-C, gets
 every accepted record and query in acceptance order and every committed swap.
 The scoreboard compares every response and every exported slot and completion
 record with the model bit for bit, and checks the sum invariant of both rows
@@ -150,6 +150,15 @@ ring_below_two              Slot counts of zero and one keep the ring full until
                             both ring indices
 axil_wstrb                  Matrix words, mode, epoch length, interrupt enable and arm bit
                             written with every strobe pattern take the whole word
+rsp_four_credits            m_axis_rsp stalled with a query on offer in every cycle. Four
+                            queries are taken and a fifth is refused for 1,000 to 3,000
+                            cycles, then each response handshake lets in exactly one more
+                            query in a later cycle. Three rounds in packet and byte mode
+                            with records flowing, responses in query order
+bytes_zero_length_evict     Byte mode at λ = 32 on one bucket set. Zero-length install and
+                            match, evictions of zero-vote+ entries that move no units and
+                            leave the rounding tally at zero, a zero-length charge, records
+                            spaced and back to back, three exported epochs
 axil_ring_reset_read        RING_COUNT and SLOT_STRIDE writes with export disabled and idle,
                             PRODUCER at 1 and CONSUMER at 2 or more, and a read of either
                             index carried out in the write's cycle (old index) and 1 to 3

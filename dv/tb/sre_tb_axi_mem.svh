@@ -8,6 +8,7 @@
 // Sparse store of 64-byte beats. awready, wready and the write response come
 // after random delays, write data may run ahead of its address, and a chosen
 // burst can be answered with SLVERR or DECERR (its data is then discarded).
+// Every response carries a random BID, which the design must ignore.
 // Every beat written is counted, so the scoreboard can tell a missing or a
 // repeated write from a correct one.
 class sre_tb_axi_mem;
@@ -23,6 +24,7 @@ class sre_tb_axi_mem;
 
   typedef struct {
     bit [1:0] resp;
+    bit [3:0] id;
     longint   due;
   } response_t;
 
@@ -45,6 +47,7 @@ class sre_tb_axi_mem;
   longint                    bursts;
   longint                    beats;
   longint                    error_responses;
+  longint                    responses_with_id;
   int unsigned               max_outstanding;
   int unsigned               protocol_errors;
 
@@ -155,6 +158,7 @@ class sre_tb_axi_mem;
       if (beat_in_burst == int'(burst.length)) begin
         response_t response;
         response.resp = burst_resp;
+        response.id   = 4'(rng.below(16));
         response.due  = ctl.cycle + longint'(rng.range(b_delay_min, b_delay_max));
         if (burst_resp != 2'b00) error_responses++;
         b_queue.push_back(response);
@@ -206,6 +210,7 @@ class sre_tb_axi_mem;
         w_last_queue.push_back(vif.wlast);
       end
       if (b_valid && vif.bready) begin
+        if (b_queue[0].id != 4'h0) responses_with_id++;
         void'(b_queue.pop_front());
         b_valid = 1'b0;
       end
@@ -226,7 +231,7 @@ class sre_tb_axi_mem;
     vif.wready  <= w_ready;
     vif.bvalid  <= b_valid;
     vif.bresp   <= b_valid ? b_queue[0].resp : 2'(rng.below(4));
-    vif.bid     <= 4'h0;
+    vif.bid     <= b_valid ? b_queue[0].id : 4'(rng.below(16));
   endtask
 
   // ---------------------------------------------------------------------------

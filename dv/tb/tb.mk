@@ -33,6 +33,7 @@ include dv/tb/tests_hazard.mk dv/tb/tests_epoch.mk dv/tb/tests_export.mk \
         dv/tb/tests_accuracy.mk dv/tb/tests_axil.mk
 include dv/tb/tests_audit.mk
 include dv/tb/tests_ring.mk
+include dv/tb/tests_gaps.mk
 
 # The reduced-size tests set TB_SMALL_PARAMS, the parameter overrides of
 # tb_top, and TB_SMALL_TESTS, which run on a second binary built with them.

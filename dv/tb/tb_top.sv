@@ -181,6 +181,7 @@ module tb_top #(
     sre_tb_tests_axil     axil;
     sre_tb_tests_audit    audit;
     sre_tb_tests_ring     ring;
+    sre_tb_tests_gaps     gaps;
 
     ctl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "+TEST=<name> is required");
@@ -200,7 +201,8 @@ module tb_top #(
     axil     = new(env, seed);
     audit    = new(env, seed);
     ring     = new(env, seed);
-    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring};
+    gaps     = new(env, seed);
+    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring, gaps};
     tests    = null;
     body = small_body(name);
     if (body != name && env.default_size())
