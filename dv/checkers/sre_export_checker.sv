@@ -52,8 +52,6 @@ module sre_export_checker #(
     input logic         bready,
 
     input logic       comp_take,
-    input logic [2:0] stream_push,
-    input logic [2:0] stream_room,
     input logic [6:0] writer_outstanding,
     input logic       aw_skid_full,
     input logic       w_skid_full
@@ -444,10 +442,6 @@ module sre_export_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(stat_exported && stat_dropped))
   else $error("sre_export: epoch both exported and dropped");
 
-  a_stream_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (stream_push & ~stream_room) == 3'b000)
-  else $error("sre_export: stream buffer overrun, push %b room %b", stream_push, stream_room);
-
   // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
@@ -531,8 +525,6 @@ bind sre_export sre_export_checker #(
     .bvalid(m_axi_bvalid),
     .bready(m_axi_bready),
     .comp_take(comp_take),
-    .stream_push(stream_push),
-    .stream_room({u_light_high_stream.room, u_light_low_stream.room, u_heavy_stream.room}),
     .writer_outstanding(u_writer.outstanding_reg),
     .aw_skid_full(u_writer.u_aw.skid_valid_reg),
     .w_skid_full(u_writer.u_w.skid_valid_reg)

@@ -2,9 +2,6 @@
 // sre_export_stream_checker.sv : credit, burst and beat checks for sre_export_stream
 // =============================================================================
 
-// The checker keeps its own count of reserved and filled pairs, of beats
-// waiting for a burst and of the burst address, and its own copy of every
-// beat in the buffer.
 module sre_export_stream_checker #(
     parameter int BUFFER_PAIRS = 8,
     parameter int BURST_BEATS  = 8,
@@ -49,6 +46,7 @@ module sre_export_stream_checker #(
 
   assign pop_odd = beat_pop && odd;
 
+  // Reference counts and beats
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved      <= 0;
@@ -108,6 +106,26 @@ module sre_export_stream_checker #(
   a_push_spaced :
   assert property (@(posedge clk) disable iff (!rst_n) push |=> !push)
   else $error("sre_export_stream: pushes in two adjacent cycles");
+
+  // ---------------------------------------------------------------------------
+  // Buffer room
+  // ---------------------------------------------------------------------------
+  // The beat FIFO and the staged odd beat exist only in a stream with a
+  // buffer, so they are read by upward reference from the bound instance.
+  int   held;
+  logic room;
+
+  if (BUFFER_PAIRS != 0) begin : g_room
+    assign held = int'(g_buffer.buffer_count) + int'(g_buffer.staged_valid_reg);
+    assign room = held <= 2 * BUFFER_PAIRS - 2;
+  end else begin : g_no_room
+    assign held = 0;
+    assign room = 1'b0;
+  end
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> room)
+  else $error("sre_export_stream: pair pushed with %0d of %0d beats held", held, 2 * BUFFER_PAIRS);
 
   // ---------------------------------------------------------------------------
   // Bursts

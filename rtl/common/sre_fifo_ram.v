@@ -2,11 +2,10 @@
 // sre_fifo_ram.v : first-word-fall-through FIFO over a 1R1W RAM
 // =============================================================================
 
-// DEPTH must be a power of two and at least 2. At most two words are held at
-// the output or in flight, which still gives one word per cycle because a read
-// is issued on m_ready of the same cycle.
 module sre_fifo_ram #(
     parameter WIDTH   = 512,
+    // DEPTH must be a power of two of at least 2, because the pointers wrap by
+    // overflow.
     parameter DEPTH   = 16,
     parameter PTR_W   = $clog2(DEPTH),
     parameter COUNT_W = PTR_W + 1
@@ -46,11 +45,13 @@ module sre_fifo_ram #(
   wire               park;
   wire [  WIDTH-1:0] ram_data;
 
+  // Outputs
   assign s_ready = !full_reg;
   assign m_valid = spare_valid_reg || head_valid_reg;
   assign m_data = spare_valid_reg ? spare_data_reg : ram_data;
   assign count = count_reg;
 
+  // Transfers
   assign push = s_valid && !full_reg;
   assign pop = m_ready && m_valid;
   assign pop_head = pop && !spare_valid_reg;
@@ -58,12 +59,14 @@ module sre_fifo_ram #(
   // ---------------------------------------------------------------------------
   // Read issue
   // ---------------------------------------------------------------------------
+  // At most two words are held at the output or in flight. A read can still be
+  // issued on m_ready of the same cycle, so a word leaves every cycle.
   assign two_held = (spare_valid_reg && head_valid_reg) || (spare_valid_reg && flight_reg) ||
       (head_valid_reg && flight_reg);
   assign issue = unread_any_reg && (!two_held || pop);
 
-  // A read issued in the previous cycle lands in the RAM output register at
-  // the end of this one, so a head still waiting there moves to the spare.
+  // A read issued last cycle lands in the RAM output register at the end of
+  // this one, so a head word that is still waiting moves to the spare.
   assign park = flight_reg && head_valid_reg && !pop_head;
 
   // ---------------------------------------------------------------------------
@@ -110,6 +113,7 @@ module sre_fifo_ram #(
       unread_any_reg <= unread_next != {COUNT_W{1'b0}};
       flight_reg     <= issue;
 
+      // Head and spare words
       if (flight_reg) begin
         head_valid_reg <= 1'b1;
       end else if (pop_head) begin
@@ -124,6 +128,7 @@ module sre_fifo_ram #(
     end
   end
 
+  // Spare word
   always @(posedge clk) begin
     if (park) begin
       spare_data_reg <= ram_data;

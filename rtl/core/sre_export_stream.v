@@ -3,10 +3,6 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-// Beats arrive in pairs and leave one per pop, even beat first. A pair slot
-// is reserved when its read is issued and freed when its odd beat leaves, so
-// a push never meets a full buffer. The odd beat is written one cycle after
-// the even beat, so pushes must be at least two cycles apart.
 module sre_export_stream #(
     parameter DEPTH        = 8,
     parameter STREAM_BEATS = 4096,
@@ -33,17 +29,12 @@ module sre_export_stream #(
   // ---------------------------------------------------------------------------
   // Buffer size
   // ---------------------------------------------------------------------------
-  // The buffer holds DEPTH pairs, or the largest power of two that fits in the
-  // stream when the stream is shorter. A stream without beats gets none.
+  // A stream shorter than DEPTH pairs gets the largest power of two of pairs
+  // that fits in it, and a stream without beats gets no buffer at all.
   localparam STREAM_PAIRS = STREAM_BEATS / 2;
   localparam FIT_PAIRS = (2 ** $clog2(STREAM_PAIRS + 1)) / 2;
   localparam BUFFER_PAIRS = (FIT_PAIRS > DEPTH) ? DEPTH : FIT_PAIRS;
   localparam BUFFER_BEATS = 2 * BUFFER_PAIRS;
-
-  // Room for one more pair, read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire room;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (BUFFER_PAIRS == 0) begin : g_no_buffer
@@ -56,7 +47,7 @@ module sre_export_stream #(
           clk, rst_n, start, start_addr, reserve, push, push_data, burst_take, beat_pop
       };
 
-      assign room = 1'b0;
+      // Idle outputs
       assign credit = 1'b0;
       assign empty = 1'b1;
       assign burst_ready = 1'b0;
@@ -69,12 +60,10 @@ module sre_export_stream #(
       localparam COUNT_W = $clog2(BUFFER_PAIRS) + 1;
       localparam PENDING_W = $clog2(BUFFER_PAIRS) + 2;
       localparam BEAT_COUNT_W = $clog2(BUFFER_BEATS) + 1;
-      localparam ROOM_BEATS = BUFFER_BEATS - 2;
       localparam [COUNT_W-1:0] FULL_PAIRS = BUFFER_PAIRS[COUNT_W-1:0];
       localparam [PENDING_W-1:0] BURST_PENDING = BURST_BEATS[PENDING_W-1:0];
       localparam [PENDING_W-1:0] PAIR_BEATS = 2;
       localparam [BEAT_ADDR_W-1:0] BURST_STEP = {{(BEAT_ADDR_W - PENDING_W) {1'b0}}, BURST_PENDING};
-      localparam [BEAT_COUNT_W:0] ROOM_LIMIT = ROOM_BEATS[BEAT_COUNT_W:0];
 
       reg  [        COUNT_W-1:0] reserved_reg;
       reg  [      PENDING_W-1:0] pending_reg;
@@ -90,19 +79,21 @@ module sre_export_stream #(
       wire                       pop_odd;
       wire                       buffer_valid;
       wire [`SRE_AXI_DATA_W-1:0] buffer_data;
-      wire [   BEAT_COUNT_W-1:0] buffer_count;
 
-      // The reservation count already keeps every write within the buffer
+      // A pair is reserved when its read is issued and released when its odd
+      // beat leaves, so every push finds room and the FIFO ready and count are
+      // not needed.
       /* verilator lint_off UNUSEDSIGNAL */
       wire                       buffer_ready;
+      wire [   BEAT_COUNT_W-1:0] buffer_count;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // Status outputs
       assign credit = reserved_reg != FULL_PAIRS;
       assign empty = reserved_reg == {COUNT_W{1'b0}};
       assign burst_ready = pending_reg >= BURST_PENDING;
       assign burst_addr = addr_reg;
       assign pop_odd = beat_pop && odd_reg;
-      assign room = ({1'b0, buffer_count} + {{BEAT_COUNT_W{1'b0}}, staged_valid_reg}) <= ROOM_LIMIT;
 
       // -----------------------------------------------------------------------
       // Reservations, pending beats and burst address
@@ -154,6 +145,8 @@ module sre_export_stream #(
       // -----------------------------------------------------------------------
       // Beat buffer
       // -----------------------------------------------------------------------
+      // The odd beat of a pair is written one cycle after the even beat, so
+      // pushes must be at least two cycles apart.
       always @(posedge clk) begin
         if (push) begin
           staged_data_reg <= push_data[`SRE_AXI_DATA_W+:`SRE_AXI_DATA_W];

@@ -3,10 +3,6 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-// Bursts of the beat streams go out in round-robin order, and the completion
-// record goes out alone as a single-beat burst. A burst is offered only once
-// all of its beats sit in its stream buffer, so W never waits on the sweep
-// inside a burst and one stream never holds W for the others.
 module sre_export_writer #(
     parameter STREAMS         = 3,
     parameter BURST_BEATS     = 8,
@@ -104,7 +100,7 @@ module sre_export_writer #(
   integer                      step;
   integer                      addr_step;
 
-  // Round robin starting after the last grant
+  // Round robin after the last grant
   always @(*) begin
     grant        = {STREAMS{1'b0}};
     grant_source = {SOURCE_W{1'b0}};
@@ -131,6 +127,7 @@ module sre_export_writer #(
     end
   end
 
+  // Completion record first
   assign issue_room   = aw_ready && order_ready && (outstanding_reg != OUTSTANDING_LIMIT);
   assign comp_take    = comp_request && issue_room;
   assign burst_take   = (comp_request || !issue_room) ? {STREAMS{1'b0}} : grant;
@@ -185,7 +182,7 @@ module sre_export_writer #(
   wire [         SOURCE_W-1:0] order_source;
   wire                         order_pop;
 
-  // Fill level is bounded by the stream buffers and never consulted
+  // Fill level unused, order_ready gates every issue
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(ORDER_DEPTH):0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -208,6 +205,9 @@ module sre_export_writer #(
   // ---------------------------------------------------------------------------
   // Write data channel
   // ---------------------------------------------------------------------------
+  // A stream offers a burst only once all of its beats are in its buffer, so W
+  // never waits on the sweep inside a burst and one stream cannot hold W for
+  // the others.
   reg     [   BEAT_COUNT_W-1:0] beat_count_reg;
   reg                           source_valid;
   reg     [`SRE_AXI_DATA_W-1:0] source_data;
@@ -225,6 +225,7 @@ module sre_export_writer #(
   assign source_comp = order_source == SOURCE_COMP;
   assign source_last = source_comp || (beat_count_reg == LAST_BEAT);
 
+  // Beat of the oldest burst
   always @(*) begin
     source_valid = source_comp;
     source_data  = source_comp ? comp_data : {`SRE_AXI_DATA_W{1'b0}};
@@ -250,6 +251,7 @@ module sre_export_writer #(
 
   assign beat_pop = source_pop;
 
+  // Beat count within the burst
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_count_reg <= {BEAT_COUNT_W{1'b0}};

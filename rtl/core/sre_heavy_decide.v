@@ -3,9 +3,6 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-// Only selection sits between the HW-stage outcome of the op ahead and the
-// outcome of this op. Every sum and compare arrives precomputed from HF, once
-// for the bucket as read and once for each way the op ahead may change it.
 module sre_heavy_decide #(
     parameter HEAVY_TABLES   = `SRE_HEAVY_TABLES,
     parameter LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
@@ -77,8 +74,10 @@ module sre_heavy_decide #(
   // ---------------------------------------------------------------------------
   // Bypass select per bucket
   // ---------------------------------------------------------------------------
-  // A bucket that the op ahead wrote reads as its HW word, and its test bits
-  // come from the variant that matches how that op changed it.
+  // The outcome of the op ahead returns from HW within one cycle, so only
+  // selection may sit on that path. A bucket that the op ahead wrote reads as
+  // its HW word, and its sums and tests come precomputed from HF in the variant
+  // that matches how that op changed it.
   wire [       TABLES-1:0] touch;
   wire [       TABLES-1:0] match;
   wire [       TABLES-1:0] touch_grow;
@@ -148,12 +147,13 @@ module sre_heavy_decide #(
     end
   endgenerate
 
-  // the op ahead writes at most one bucket, so at most one scenario applies
+  // Smallest vote+
   wire [TABLES-1:0] smallest;
   reg [TABLES-1:0] smallest_changed;
 
   integer scenario;
 
+  // The op ahead writes at most one bucket, so at most one scenario applies.
   always @(*) begin
     smallest_changed = {TABLES{1'b0}};
     for (scenario = 0; scenario < TABLES; scenario = scenario + 1) begin
@@ -210,6 +210,7 @@ module sre_heavy_decide #(
 
   assign empty = ~occupied;
 
+  // Lowest match and lowest empty
   always @(*) begin
     match_seen = 1'b0;
     empty_seen = 1'b0;

@@ -3,10 +3,6 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-// The smallest vote+ wins and ties go to the lower sub-table. Besides the
-// plain order, one result is given for each sub-table t that the op one stage
-// ahead may have grown by its increment (grow) or filled with its own key
-// (fresh), at [T t +: T] for T sub-tables.
 module sre_heavy_order #(
     parameter HEAVY_TABLES = `SRE_HEAVY_TABLES
 ) (
@@ -26,8 +22,9 @@ module sre_heavy_order #(
   // ---------------------------------------------------------------------------
   // Pairwise compares
   // ---------------------------------------------------------------------------
-  // lower_wins[T i + j] for i < j, and grow_wins / fresh_wins[T t + j] for the
-  // changed bucket t against bucket j, each one subtraction on one carry chain
+  // Ties go to the lower sub-table. Each bit is one subtraction on one carry
+  // chain, with lower_wins[T i + j] for i < j and grow_wins and fresh_wins
+  // [T t + j] comparing the changed bucket t with bucket j.
   wire [TABLES*TABLES-1:0] lower_wins;
   wire [TABLES*TABLES-1:0] grow_wins;
   wire [TABLES*TABLES-1:0] fresh_wins;
@@ -42,7 +39,7 @@ module sre_heavy_order #(
     for (first = 0; first < TABLES; first = first + 1) begin : g_first
       for (second = 0; second < TABLES; second = second + 1) begin : g_second
         if (first < second) begin : g_below
-          // second minus first, negative when the second bucket is smaller
+          // negative when second is smaller
           wire [DIFF_W-1:0] first_w;
           wire [DIFF_W-1:0] second_w;
           wire [DIFF_W-1:0] plain_diff;
@@ -58,7 +55,7 @@ module sre_heavy_order #(
           assign grow_wins[first*TABLES+second] = !grow_diff[DIFF_W-1];
           assign fresh_wins[first*TABLES+second] = !fresh_diff[DIFF_W-1];
         end else if (first > second) begin : g_above
-          // first minus second, negative when the first bucket is strictly smaller
+          // negative when first is strictly smaller
           wire [DIFF_W-1:0] first_w;
           wire [DIFF_W-1:0] second_w;
           wire [DIFF_W-1:0] grow_diff;
@@ -91,6 +88,7 @@ module sre_heavy_order #(
   integer                     changed;
 
   always @(*) begin
+    // Pairwise order
     for (row = 0; row < TABLES; row = row + 1) begin
       for (column = 0; column < TABLES; column = column + 1) begin
         if (row < column) begin
@@ -103,6 +101,7 @@ module sre_heavy_order #(
       end
     end
 
+    // Buckets as read
     for (row = 0; row < TABLES; row = row + 1) begin
       win = 1'b1;
       for (column = 0; column < TABLES; column = column + 1) begin
@@ -111,6 +110,9 @@ module sre_heavy_order #(
       min_plain[row] = win;
     end
 
+    // The op one stage ahead may have grown bucket t by its increment (grow) or
+    // filled it with its own key (fresh). Each case gets its own result at
+    // [T t +: T] of min_grow and min_fresh.
     for (changed = 0; changed < TABLES; changed = changed + 1) begin
       for (row = 0; row < TABLES; row = row + 1) begin
         win = 1'b1;

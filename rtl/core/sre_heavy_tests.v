@@ -3,9 +3,6 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-// Each output is given for the bucket as read (plain) and for the bucket as
-// the op one stage ahead would leave it after growing its vote+ (grow) or
-// charging its vote- (charge), so the decision only selects.
 module sre_heavy_tests (
     input wire [  `SRE_VOTE_W-1:0] vote_plus,
     input wire [  `SRE_VOTE_W-1:0] vote_minus,
@@ -60,6 +57,9 @@ module sre_heavy_tests (
   // ---------------------------------------------------------------------------
   // Vote+ sums
   // ---------------------------------------------------------------------------
+  // Every result is given for the bucket as read (plain) and as the op one
+  // stage ahead leaves it after growing vote+ (grow) or charging vote-
+  // (charge), so the decision stage only has to select.
   wire [SUM_W-1:0] plus_plain;
   wire [SUM_W-1:0] plus_grow;
 
@@ -86,8 +86,8 @@ module sre_heavy_tests (
   // ---------------------------------------------------------------------------
   // Eviction margins
   // ---------------------------------------------------------------------------
-  // Each margin is lambda * vote+ - vote- - increment - 1 summed on one carry
-  // chain at full width, so it goes negative exactly when the entry is evicted.
+  // Each margin is lambda * vote+ - vote- - increment - 1 on one carry chain at
+  // full width, so its sign bit is set exactly when the entry is evicted.
   wire [MARGIN_W-1:0] margin_plain;
   wire [MARGIN_W-1:0] margin_grow;
   wire [MARGIN_W-1:0] margin_charge;
@@ -98,6 +98,7 @@ module sre_heavy_tests (
   assign margin_charge = threshold - minus_margin_w - lead_margin_w - increment_margin_w - 1'b1;
   assign margin_saturated = threshold - saturated_margin_w - increment_margin_w - 1'b1;
 
+  // Eviction tests
   assign evict_plain = margin_plain[MARGIN_W-1];
   assign evict_grow = margin_grow[MARGIN_W-1];
   assign evict_charge = minus_lead_saturated ? margin_saturated[MARGIN_W-1] : margin_charge[MARGIN_W-1];
