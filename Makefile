@@ -25,7 +25,8 @@ RTL_SOURCES    := $(call list_files,$(RTL_F))
 COMMON_SOURCES := $(filter rtl/common/%,$(RTL_SOURCES))
 SIM_MODELS     := $(call list_files,$(SIM_MODELS_F))
 
-COMMON_CHECKERS := dv/checkers/sre_fifo_checker.sv \
+COMMON_CHECKERS := dv/checkers/sre_fifo_base_checker.sv \
+                   dv/checkers/sre_fifo_checker.sv \
                    dv/checkers/sre_fifo_ram_checker.sv \
                    dv/checkers/sre_skid_buffer_checker.sv \
                    dv/checkers/sre_ram_1r1w_checker.sv \

@@ -132,6 +132,10 @@ axil_first_cycle            12 resets with accesses half taken or responses held
 axil_commit_holdoff         Shadow and arm writes aimed from 9 cycles before to 2 after the
                             rise of ``irq`` at timer commits, with the model, the generation
                             in the responses and the exports in agreement
+axil_misaligned_shadow      Writes of one to three bytes into CFG_MODE, CFG_EPOCH_LEN or a
+                            matrix word, aimed from 9 cycles before to 2 after the rise of
+                            ``irq`` at armed timer commits. Each is answered with SLVERR and
+                            leaves the arm bit and the word unchanged
 ring_shutdown               Export disabled while an epoch waits, ring registers locked and
                             rewritten, a started export finished
 reset_mid_traffic           Reset during records, queries and an export burst, reset values,

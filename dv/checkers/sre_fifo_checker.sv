@@ -1,5 +1,5 @@
 // =============================================================================
-// sre_fifo_checker.sv : handshake, count and order checks for sre_fifo
+// sre_fifo_checker.sv : checks and full cover for sre_fifo
 // =============================================================================
 
 module sre_fifo_checker #(
@@ -18,87 +18,28 @@ module sre_fifo_checker #(
     input logic [COUNT_W-1:0] count
 );
 
-  if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
-    $fatal(1, "sre_fifo: DEPTH %0d is not a power of two of at least 2", DEPTH);
-  end
+  sre_fifo_base_checker #(
+      .NAME        ("sre_fifo"),
+      .WIDTH       (WIDTH),
+      .DEPTH       (DEPTH),
+      .COUNT_W     (COUNT_W),
+      .HEAD_DELAYED(1'b0)
+  ) u_base (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_valid),
+      .s_ready(s_ready),
+      .s_data (s_data),
+      .m_valid(m_valid),
+      .m_ready(m_ready),
+      .m_data (m_data),
+      .count  (count)
+  );
 
-  logic push;
-  logic pop;
-
-  assign push = s_valid && s_ready;
-  assign pop  = m_valid && m_ready;
-
-  // ---------------------------------------------------------------------------
-  // Output handshake
-  // ---------------------------------------------------------------------------
-  a_m_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid)
-  else $error("sre_fifo: m_valid dropped before m_ready");
-
-  a_m_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> $stable(m_data))
-  else $error("sre_fifo: m_data changed while stalled");
-
-  a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_valid, m_ready}))
-  else $error("sre_fifo: unknown s_valid or m_ready");
-
-  // ---------------------------------------------------------------------------
-  // Count bounds
-  // ---------------------------------------------------------------------------
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
-  else $error("sre_fifo: count %0d above depth", count);
-
-  a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
-      count
-  ) + COUNT_W'($past(
-      push
-  )) - COUNT_W'($past(
-      pop
-  )))
-  else $error("sre_fifo: count does not follow push and pop");
-
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (count < COUNT_W'(DEPTH)))
-  else $error("sre_fifo: s_ready disagrees with count %0d", count);
-
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (count != '0))
-  else $error("sre_fifo: m_valid disagrees with count %0d", count);
-
-  // ---------------------------------------------------------------------------
-  // Order
-  // ---------------------------------------------------------------------------
-  logic [WIDTH-1:0] expected_q    [$];
-  logic [WIDTH-1:0] expected_head;
-  logic             expected_any;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      expected_q.delete();
-    end else begin
-      if (pop && expected_q.size() != 0) begin
-        void'(expected_q.pop_front());
-      end
-      if (push) begin
-        expected_q.push_back(s_data);
-      end
-    end
-  end
-
-  always_comb begin
-    expected_any  = expected_q.size() != 0;
-    expected_head = expected_any ? expected_q[0] : '0;
-  end
-
-  a_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop |-> expected_any && m_data == expected_head)
-  else $error("sre_fifo: m_data %h out of order, expected %h", m_data, expected_head);
-
+  // The cover stays out of the shared checker, because coverage keys a cover
+  // by its name and file and must count the waived one of the RAM FIFO apart.
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) count == COUNT_W'(DEPTH) && s_valid && pop);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      count == COUNT_W'(DEPTH) && s_valid && m_valid && m_ready);
 
 endmodule

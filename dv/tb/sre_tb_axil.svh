@@ -35,6 +35,12 @@ typedef struct {
   int unsigned data;
 } sre_tb_axil_timing_t;
 
+// CFG_MODE, CFG_EPOCH_LEN or a matrix word, at its word address
+function automatic bit is_shadow(int unsigned address, int unsigned matrix_words);
+  return address[1:0] == 2'b00 && (address == reg_cfg_mode || address == reg_cfg_epoch_len ||
+      address >= reg_matrix_base && address < reg_matrix_base + 4 * matrix_words);
+endfunction
+
 function automatic sre_tb_axil_plan_t axil_plan(sre_tb_axil_order_t order = AXIL_TOGETHER,
                                                 int unsigned gap = 0, int unsigned hold = 0,
                                                 int unsigned delay = 0, bit forward = 1'b1);
@@ -540,12 +546,6 @@ class sre_tb_axil_monitor;
     if (faults <= 8) scoreboard.fail({"s_axil: ", text});
   endfunction
 
-  function bit is_shadow(bit [11:0] address);
-    return address == 12'(reg_cfg_mode) || address == 12'(reg_cfg_epoch_len) ||
-        address >= 12'(reg_matrix_base) && address < 12'(reg_matrix_base + 4 * matrix_words) &&
-        address[1:0] == 2'b00;
-  endfunction
-
   task start();
     if (running) return;
     running = 1'b1;
@@ -602,7 +602,7 @@ class sre_tb_axil_monitor;
       end
 
       // write response
-      slack = is_shadow(write_address) ? longint'(shadow_slack) : 0;
+      slack = is_shadow(32'(write_address), matrix_words) ? longint'(shadow_slack) : 0;
       if (vif.bvalid) begin
         if (!(aw_held && w_held)) fault($sformatf("bvalid in cycle %0d without a write", now));
         else begin

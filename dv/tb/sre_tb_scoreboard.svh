@@ -97,6 +97,7 @@ class sre_tb_scoreboard;
   longint                       responses_found;
   longint                       responses_flagged;
   longint                       csr_writes;
+  longint                       misaligned_writes;
   longint                       record_ready_low;
   longint                       record_cycles;
   int unsigned                  errors;
@@ -184,6 +185,7 @@ class sre_tb_scoreboard;
   local bit             [ 31:0] w_data;
   local bit                     write_logged;
   local longint                 write_number;
+  local bit                     write_misaligned;
 
   function new(virtual sre_tb_stream_if #(384) rec_vif, virtual sre_tb_stream_if #(144) qry_vif,
                virtual sre_tb_stream_if #(128) rsp_vif, virtual sre_tb_ctl_if ctl);
@@ -248,6 +250,7 @@ class sre_tb_scoreboard;
   // register write as the mirror sees it, the same rules as the model
   local function void mirror_write(int unsigned address, int unsigned data);
     int unsigned offset;
+    if (address[1:0] != 2'b00) return;
     if (address == reg_cfg_mode) begin
       shadow.key_mode    = int'(field_get(data, mode_key));
       shadow.count_mode  = int'(field_get(data, mode_count));
@@ -727,18 +730,13 @@ class sre_tb_scoreboard;
   local function int write_side(op_t op, longint commit, bit waited);
     longint done;
     done = op.cycle + 2;
-    if (shadow_address(op.address)) begin
+    if (is_shadow(op.address, matrix_words)) begin
       if (done <= commit - 2) return 1;
       if (done >= commit + 1) return 0;
       return waited ? -1 : 0;
     end
     if (op.address == reg_ctrl) return done <= commit - 2 ? 1 : 0;
     return done < commit ? 1 : 0;
-  endfunction
-
-  local function bit shadow_address(int unsigned address);
-    return address == reg_cfg_mode || address == reg_cfg_epoch_len ||
-        (address >= reg_matrix_base && address < reg_matrix_base + 4 * matrix_words);
   endfunction
 
   // arm bit at the commit with the first count writes before it
@@ -748,7 +746,7 @@ class sre_tb_scoreboard;
     for (int i = 0; i < count; i++) begin
       if (writes[i].address == reg_ctrl) begin
         if ((writes[i].data[31:0] & ctrl_arm) != 0) state = 1'b1;
-      end else if (shadow_address(writes[i].address)) begin
+      end else if (is_shadow(writes[i].address, matrix_words)) begin
         state = 1'b0;
       end
     end
@@ -881,6 +879,7 @@ class sre_tb_scoreboard;
         aw_taken = 1'b0;
         w_taken = 1'b0;
         write_logged = 1'b0;
+        write_misaligned = 1'b0;
         read_open = 1'b0;
         completion_flags.delete();
         continue;
@@ -983,7 +982,9 @@ class sre_tb_scoreboard;
 
   // In lazy mode a register write is logged in the cycle its address and data
   // have both been taken, which is where it lands. A write answered with an
-  // error changed nothing and leaves the log again.
+  // error changed nothing and leaves the log again. A write to an address that
+  // is not word aligned must be answered with SLVERR and is never logged, so a
+  // commit placed before its response cannot take it.
   local function void watch_writes();
     if (axil_vif.awvalid && axil_vif.awready) begin
       aw_taken   = 1'b1;
@@ -994,9 +995,10 @@ class sre_tb_scoreboard;
       w_data  = axil_vif.wdata;
     end
     if (aw_taken && w_taken) begin
-      aw_taken = 1'b0;
-      w_taken  = 1'b0;
-      if (lazy) begin
+      aw_taken         = 1'b0;
+      w_taken          = 1'b0;
+      write_misaligned = aw_address[1:0] != 2'b00;
+      if (lazy && !write_misaligned) begin
         op_t op;
         op.kind      = OP_CSR;
         op.address   = 32'(aw_address);
@@ -1009,6 +1011,15 @@ class sre_tb_scoreboard;
       end
     end
     if (axil_vif.bvalid && axil_vif.bready) begin
+      if (write_misaligned) begin
+        misaligned_writes++;
+        if (axil_vif.bresp != 2'b10)
+          fail(
+              $sformatf(
+              "write to 0x%03h, which is not word aligned, answered %0d", aw_address, axil_vif.bresp
+              ));
+      end
+      write_misaligned = 1'b0;
       if (write_logged && axil_vif.bresp != 2'b00) begin
         int found;
         found = -1;

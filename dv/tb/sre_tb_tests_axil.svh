@@ -1688,22 +1688,179 @@ class sre_tb_tests_axil extends sre_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // axil_misaligned_shadow
+  // ---------------------------------------------------------------------------
+  // Timer commits as in axil_commit_holdoff, each after an armed shadow set.
+  // A write to a byte address inside CFG_MODE, CFG_EPOCH_LEN or a matrix word,
+  // one to three bytes past the word, races each commit at the same offsets,
+  // with its response held for up to 24 cycles. It is not a shadow write, so
+  // it must be answered with SLVERR three cycles after it was taken, and the
+  // arm bit and the word must be left as they were. Every commit must then
+  // be armed and load the set, and the scoreboard must have checked every
+  // such write.
+  task axil_misaligned_shadow();
+    int kinds = 3;
+    int offsets = RACE_LAST - RACE_FIRST + 1;
+    longint rise;
+    longint previous_rise;
+    longint checked_before;
+    sre_tb_axil_order_t orders[3] = '{AXIL_TOGETHER, AXIL_AW_FIRST, AXIL_W_FIRST};
+
+    need("before the commit");
+    need("after the commit");
+    set_rates(70, 40, 80);
+    begin_test(1'b0);
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent  = 100;
+    env.mem.b_delay_max      = 30;
+    env.bring_up(env.random_matrix(), 0, 0, 3, 1'b1);
+    env.wait_exports();
+    known_reset();
+    make_pool(2000, 60, 35);
+    env.start_lazy();
+    start_feeding();
+    checked_before = env.sb.misaligned_writes;
+
+    // the timer starts at a command commit
+    shadow_write(reg_cfg_epoch_len, EPOCH_LENGTH);
+    env.arm_write();
+    env.request_swap();
+    env.wait_epoch(env.sb.epoch + 1, 20000);
+    previous_rise = env.sb.irq_rise_cycle;
+
+    for (int round = 0; round < kinds * offsets; round++) begin
+      int                  kind;
+      int                  offset;
+      int unsigned         word;
+      int unsigned         address;
+      int unsigned         value;
+      int unsigned         original;
+      int unsigned         readback;
+      int unsigned         target_epoch;
+      longint              target;
+      longint              predicted;
+      sre_tb_axil_plan_t   plan;
+      sre_tb_axil_timing_t timing;
+      sre_tb_placement_t   placed;
+      string               when;
+
+      kind = round % kinds;
+      offset = RACE_FIRST + (round / kinds + 4 * kind) % offsets;
+      predicted = previous_rise + longint'(EPOCH_LENGTH);
+
+      // next shadow set, armed
+      env.wait_cycles(rng.range(300, 1500));
+      if (rng.chance(50))
+        for (int i = 0; i < 6; i++)
+        shadow_write(reg_matrix_base + 4 * rng.below(env.matrix_words), rng.next32());
+      shadow_write(reg_cfg_mode, mode_value(rng.below(4), rng.below(2), rng.range(1, 5)));
+      shadow_write(reg_cfg_epoch_len, EPOCH_LENGTH);
+      env.arm_write();
+      case (kind)
+        0: word = reg_cfg_mode;
+        1: word = reg_matrix_base + 4 * rng.below(env.matrix_words);
+        default: word = reg_cfg_epoch_len;
+      endcase
+      env.csr.read_ok(word, original);
+      address = word + rng.range(1, 3);
+      value = ~original;
+      plan = axil_plan(orders[round%3], round % 3 == 0 ? 0 : 1 + round % 3, rng.below(25), 0);
+      target = predicted + longint'(offset);
+      when = $sformatf(
+          "round %0d: write to 0x%03h taken %0d cycles from the predicted irq rise",
+          round,
+          address,
+          offset
+      );
+      if (env.ctl.cycle + 200 > target) begin
+        env.fail($sformatf("%s: set-up ran past the commit", when));
+        break;
+      end
+
+      // the bus is left to the racing write around the commit
+      while (env.ctl.cycle + 80 < target) @(posedge env.ctl.clk);
+      env.hold_service  = 1'b1;
+      env.csr.glitch_on = 1'b1;
+      while (env.ctl.cycle + 1 + longint'(plan.gap) < target) @(posedge env.ctl.clk);
+      target_epoch = env.sb.epoch + 1;
+      env.csr.write_plan(address, value, plan, timing);
+      env.csr.glitch_on = 1'b0;
+      env.wait_cycles(8);
+      env.hold_service = 1'b0;
+      if (timing.resp != SLVERR) env.fail($sformatf("%s: answered %0d", when, timing.resp));
+      if (write_taken(timing) != target)
+        env.fail($sformatf("%s: taken in cycle %0d, aimed at %0d", when, write_taken(timing), target
+                 ));
+      if (timing.response_valid != write_taken(timing) + 3)
+        env.fail($sformatf(
+                 "%s: answered in cycle %0d, three cycles after cycle %0d expected",
+                 when,
+                 timing.response_valid,
+                 write_taken(
+                     timing
+                 )
+                 ));
+
+      env.wait_epoch(target_epoch, 4 * EPOCH_LENGTH);
+      placed = env.placements[env.placements.size()-1];
+      rise   = env.sb.irq_rise_cycle;
+      if (rise != predicted)
+        env.fail($sformatf(
+                 "%s: irq rose in cycle %0d, one epoch length after %0d is %0d",
+                 when,
+                 rise,
+                 previous_rise,
+                 predicted
+                 ));
+      previous_rise = rise;
+      if (!placed.armed) env.fail($sformatf("%s: the commit was not armed", when));
+      if (!placed.explained)
+        env.fail($sformatf("%s: no order of the writes explains the commit", when));
+      reach(write_taken(timing) + 2 < rise - 2 ? "before the commit" : "after the commit");
+      env.csr.read_ok(word, readback);
+      if (readback != original)
+        env.fail($sformatf(
+                 "%s: register 0x%03h reads 0x%08h, 0x%08h before", when, word, readback, original
+                 ));
+    end
+
+    if (env.sb.misaligned_writes - checked_before != longint'(kinds * offsets))
+      env.fail($sformatf(
+               "the scoreboard checked %0d misaligned writes, %0d were made",
+               env.sb.misaligned_writes - checked_before,
+               kinds * offsets
+               ));
+    foreach (required[i])
+      if (!reached.exists(required[i])) env.fail($sformatf("check '%s' never ran", required[i]));
+
+    // timer off, then the last epoch closes by command
+    shadow_write(reg_cfg_epoch_len, 0);
+    env.arm_write();
+    while (env.sb.active.epoch_length != 0) env.wait_cycles(100);
+    stop_feeding();
+    $display("[%0d] axil_misaligned_shadow: monitor saw %s", env.ctl.cycle, monitor.summary());
+    env.finish_lazy(kinds * offsets, 1000, "axil_misaligned_shadow");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual function bit has(string name);
     return name inside {"axil_write_order", "axil_back_to_back", "axil_resp_hold",
-                        "axil_read_write_race", "axil_first_cycle", "axil_commit_holdoff"};
+                        "axil_read_write_race", "axil_first_cycle", "axil_commit_holdoff",
+                        "axil_misaligned_shadow"};
   endfunction
 
   virtual task run(string name);
     case (name)
-      "axil_write_order":     axil_write_order();
-      "axil_back_to_back":    axil_back_to_back();
-      "axil_resp_hold":       axil_resp_hold();
-      "axil_read_write_race": axil_read_write_race();
-      "axil_first_cycle":     axil_first_cycle();
-      "axil_commit_holdoff":  axil_commit_holdoff();
-      default:                $fatal(1, "unknown test %s", name);
+      "axil_write_order":       axil_write_order();
+      "axil_back_to_back":      axil_back_to_back();
+      "axil_resp_hold":         axil_resp_hold();
+      "axil_read_write_race":   axil_read_write_race();
+      "axil_first_cycle":       axil_first_cycle();
+      "axil_commit_holdoff":    axil_commit_holdoff();
+      "axil_misaligned_shadow": axil_misaligned_shadow();
+      default:                  $fatal(1, "unknown test %s", name);
     endcase
   endtask
 endclass
