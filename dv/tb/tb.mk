@@ -34,6 +34,7 @@ include dv/tb/tests_hazard.mk dv/tb/tests_epoch.mk dv/tb/tests_export.mk \
 include dv/tb/tests_audit.mk
 include dv/tb/tests_ring.mk
 include dv/tb/tests_gaps.mk
+include dv/tb/tests_soak.mk
 
 # The reduced-size tests set TB_SMALL_PARAMS, the parameter overrides of
 # tb_top, and TB_SMALL_TESTS, which run on a second binary built with them.
@@ -41,9 +42,9 @@ TB_SMALL_PARAMS ?=
 TB_SMALL_TESTS  ?=
 include dv/tb/tests_small.mk
 
-# tests that fail on the current design, listed in the README as known issues;
+# tests that fail, listed in the README as known issues;
 # test-top runs every test, and make test and test-top-ci leave these out
-TB_KNOWN_FAIL   :=
+TB_KNOWN_FAIL   := heavy_rules_lambda32_packets cfg_rewrite_commit_quotas counters_ipv4_pool
 
 TB_CI_TESTS     := $(filter-out $(TB_KNOWN_FAIL),$(TB_TESTS) $(TB_SMALL_TESTS))
 

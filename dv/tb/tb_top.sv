@@ -182,6 +182,7 @@ module tb_top #(
     sre_tb_tests_audit    audit;
     sre_tb_tests_ring     ring;
     sre_tb_tests_gaps     gaps;
+    sre_tb_tests_soak     soak;
 
     ctl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "+TEST=<name> is required");
@@ -202,7 +203,8 @@ module tb_top #(
     audit    = new(env, seed);
     ring     = new(env, seed);
     gaps     = new(env, seed);
-    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring, gaps};
+    soak     = new(env, seed);
+    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring, gaps, soak};
     tests    = null;
     body = small_body(name);
     if (body != name && env.default_size())
