@@ -201,7 +201,9 @@ pins of a column of tiles with no buffering, which placement adds. The
 longest path of real logic is the HF stage at 1.39 ns. Per unit, the export
 takes 44,335 cells with its beat buffers in 24 tiles.
 
-The synthesis run took about 30 minutes and is not part of CI.
+The synthesis run took about 30 minutes and is not part of CI. It took the
+sources of this release before a comment change and the removal of a wire
+that only a checker read, as did the gate-level runs below.
 
 ### Layout
 
