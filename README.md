@@ -166,7 +166,7 @@ on the reference in every cycle, so they hold for the design's tables too.
 Two free operations never reach a light update, so the byte-mode light
 results are covered from the eviction shape (`core_evict_bytes_cover`). All
 fourteen passed in a CI run on a clean clone, the longest (core_evict_bytes)
-in 534 s. The test plan lists each task and what it leaves out.
+in 574 s. The test plan lists each task and what it leaves out.
 
 ### Synthesis
 
@@ -331,7 +331,7 @@ stands, with its reason.
 - The full-buffer cover of sre_fifo_ram is waived, because the export
   streams reserve room before each read, so no test shows a push into a
   full buffer.
-- CI (`.ci/run` on a clean clone with an empty HOME) took 1,905 s on a
+- CI (`.ci/run` on a clean clone with an empty HOME) took 1,980 s on a
   machine shared with other jobs, against an aim of about half an hour. The
-  test stage took 776 s and the mutants 1,091 s, with the formal tasks
-  (535 s) running beside the mutants.
+  test stage took 782 s and the mutants 1,160 s, with the formal tasks
+  (574 s) running beside the mutants.
