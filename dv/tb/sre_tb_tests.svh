@@ -18,6 +18,55 @@ class sre_tb_tests;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Responses by tag
+  // ---------------------------------------------------------------------------
+  // every response by tag, for the checks that do not need the model
+  bit         response_monitor_started;
+  bit [127:0] tagged_responses[bit      [15:0]];
+
+  task response_loop();
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.sink.vif.tvalid && env.sink.vif.tready)
+        tagged_responses[env.sink.vif.tdata[15:0]] = env.sink.vif.tdata;
+    end
+  endtask
+
+  task response_monitor();
+    if (response_monitor_started) return;
+    response_monitor_started = 1'b1;
+    fork
+      response_loop();
+    join_none
+  endtask
+
+  task wait_response(bit [15:0] tag);
+    int unsigned waited;
+    waited = 0;
+    forever begin
+      if (tagged_responses.exists(tag) != 0) break;
+      @(posedge env.ctl.clk);
+      if (++waited > 1000) $fatal(1, "no response seen for tag %04h", tag);
+    end
+  endtask
+
+  // estimate, found and flag of a response against independent expectations
+  function void expect_response(string what, bit [127:0] response, bit found, bit flag,
+                                longint unsigned estimate);
+    if (response[56] !== found || response[57] !== flag || response[55:16] !== 40'(estimate))
+      env.fail($sformatf(
+               "%s: response found %0d flag %0d estimate %0d, expected found %0d flag %0d estimate %0d",
+               what,
+               response[56],
+               response[57],
+               response[55:16],
+               found,
+               flag,
+               estimate
+               ));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   // Flows draw their addresses from a smaller pool, so that source and

@@ -7,12 +7,11 @@ class sre_tb_tests_gaps extends sre_tb_tests;
   localparam int CREDITS = 4;
 
   // handshakes seen at the query and response ports
-  longint         query_cycles    [$];
-  bit     [ 15:0] query_tags      [$];
-  longint         response_cycles [$];
-  bit     [ 15:0] response_tags   [$];
-  bit     [127:0] responses[bit        [15:0]];
-  bit             monitor_started;
+  longint        query_cycles    [$];
+  bit     [15:0] query_tags      [$];
+  longint        response_cycles [$];
+  bit     [15:0] response_tags   [$];
+  bit            monitor_started;
 
   function new(sre_tb_env env, longint unsigned seed);
     super.new(env, seed);
@@ -32,7 +31,6 @@ class sre_tb_tests_gaps extends sre_tb_tests;
       if (env.sink.vif.tvalid && env.sink.vif.tready) begin
         response_cycles.push_back(env.ctl.cycle);
         response_tags.push_back(env.sink.vif.tdata[15:0]);
-        responses[env.sink.vif.tdata[15:0]] = env.sink.vif.tdata;
       end
     end
   endtask
@@ -40,6 +38,7 @@ class sre_tb_tests_gaps extends sre_tb_tests;
   task port_monitor();
     if (monitor_started) return;
     monitor_started = 1'b1;
+    response_monitor();
     fork
       port_loop();
     join_none
@@ -307,28 +306,18 @@ class sre_tb_tests_gaps extends sre_tb_tests;
     env.run_traffic(none, qrys);
     answers.delete();
     foreach (qrys[i]) begin
-      if (responses.exists(qrys[i][143:128]) == 0) begin
+      if (tagged_responses.exists(qrys[i][143:128]) == 0) begin
         env.fail($sformatf("no response seen for tag %04h", qrys[i][143:128]));
         answers.push_back('0);
       end else begin
-        answers.push_back(responses[qrys[i][143:128]]);
+        answers.push_back(tagged_responses[qrys[i][143:128]]);
       end
     end
   endtask
 
   function void expect_answer(string what, bit [127:0] response, bit found, bit flag,
                               int unsigned estimate);
-    if (response[56] !== found || response[57] !== flag || response[55:16] !== 40'(estimate))
-      env.fail($sformatf(
-               "%s: found %0d flag %0d estimate %0d, expected found %0d flag %0d estimate %0d",
-               what,
-               response[56],
-               response[57],
-               response[55:16],
-               found,
-               flag,
-               estimate
-               ));
+    expect_response(what, response, found, flag, longint'(estimate));
     if (response[58] !== 1'b1) env.fail($sformatf("%s: response not in byte mode", what));
   endfunction
 

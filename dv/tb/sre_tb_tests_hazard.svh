@@ -74,13 +74,10 @@ class sre_tb_tests_hazard extends sre_tb_tests;
   // Monitor state
   // ---------------------------------------------------------------------------
   bit monitor_on;
-  bit monitor_started;
   longint window_records;
   longint window_cycles;
   longint window_stalls;
   longint window_gaps;
-
-  bit [127:0] responses[bit [15:0]];
 
   function new(sre_tb_env env, longint unsigned seed);
     super.new(env, seed);
@@ -365,23 +362,6 @@ class sre_tb_tests_hazard extends sre_tb_tests;
     end
   endtask
 
-  // every response by tag, for the checks that do not need the model
-  task response_loop();
-    forever begin
-      @(posedge env.ctl.clk);
-      if (env.sink.vif.tvalid && env.sink.vif.tready)
-        responses[env.sink.vif.tdata[15:0]] = env.sink.vif.tdata;
-    end
-  endtask
-
-  task response_monitor();
-    if (monitor_started) return;
-    monitor_started = 1'b1;
-    fork
-      response_loop();
-    join_none
-  endtask
-
   // one query alone, after everything sent so far, and its response
   task query_alone(bit [127:0] key, output bit [127:0] response);
     bit [383:0] none  [$];
@@ -389,43 +369,17 @@ class sre_tb_tests_hazard extends sre_tb_tests;
     bit [143:0] query;
     response_monitor();
     query = env.make_query(key);
-    responses.delete(query[143:128]);
+    tagged_responses.delete(query[143:128]);
     qrys.push_back(query);
     env.run_traffic(none, qrys);
     wait_response(query[143:128]);
-    response = responses[query[143:128]];
-  endtask
-
-  task wait_response(bit [15:0] tag);
-    int unsigned waited;
-    waited = 0;
-    forever begin
-      if (responses.exists(tag) != 0) break;
-      @(posedge env.ctl.clk);
-      if (++waited > 1000) $fatal(1, "no response seen for tag %04h", tag);
-    end
+    response = tagged_responses[query[143:128]];
   endtask
 
   task records_alone(bit [383:0] recs[$]);
     bit [143:0] none[$];
     env.run_traffic(recs, none);
   endtask
-
-  // estimate, found and flag of a response against independent expectations
-  function void expect_response(string what, bit [127:0] response, bit found, bit flag,
-                                longint unsigned estimate);
-    if (response[56] !== found || response[57] !== flag || response[55:16] !== 40'(estimate))
-      env.fail($sformatf(
-               "%s: response found %0d flag %0d estimate %0d, expected found %0d flag %0d estimate %0d",
-               what,
-               response[56],
-               response[57],
-               response[55:16],
-               found,
-               flag,
-               estimate
-               ));
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Epoch changes
