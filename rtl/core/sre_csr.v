@@ -446,7 +446,7 @@ module sre_csr #(
         ring_count_reg <= write_data_reg[IDX_W-1:0];
       end
 
-      if (ring_reset) begin
+      if (write_ok && (write_ring_count || write_slot_stride)) begin
         consumer_reg <= {IDX_W{1'b0}};
       end else if (write_ok && write_consumer) begin
         consumer_reg <= write_data_reg[IDX_W-1:0];

@@ -202,9 +202,8 @@ longest path of real logic is the HF stage at 1.39 ns. Per unit, the export
 takes 44,335 cells with its beat buffers in 24 tiles.
 
 The synthesis run took about 30 minutes and is not part of CI. It took the
-sources of this release before a comment change, the removal of a wire that
-only a checker read, and a CSR rewrite that clears the consumer index from the
-ring reset decode with the same condition, as did the gate-level runs below.
+sources of this release before a comment change and the removal of a wire
+that only a checker read, as did the gate-level runs below.
 
 ### Layout
 
