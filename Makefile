@@ -36,16 +36,20 @@ COMMON_CHECKERS := dv/checkers/sre_fifo_base_checker.sv \
 # Designs for lint and elab
 # -----------------------------------------------------------------------------
 # Each entry is a top module followed by its parameter overrides, separated by
-# colons. A top under rtl/common is read with the shared modules only, and any
-# other top with the whole of rtl/sre.f.
+# colons. A top under rtl/common is read with the shared modules only, a TCP
+# monitor top with rtl/sre_tcpm.f, and any other top with rtl/sre.f.
 DESIGNS := sre_top \
            sre_top:HEAVY_TABLES=4:HEAVY_DEPTH=128:LIGHT_COUNTERS=1024 \
-           sre_top:HEAVY_TABLES=2:HEAVY_DEPTH=4:LIGHT_COUNTERS=64
+           sre_top:HEAVY_TABLES=2:HEAVY_DEPTH=4:LIGHT_COUNTERS=64 \
+           sre_tcpm_top \
+           sre_tcpm_top:CONN_ENTRIES=128:TRACK_SLOTS=128:EVT_DEPTH=32 \
+           sre_tcpm_top:CONN_ENTRIES=16:TRACK_SLOTS=16:EVT_DEPTH=32
 
 design_top    = $(word 1,$(subst :, ,$(1)))
 design_params = $(wordlist 2,100,$(subst :, ,$(1)))
 design_tag    = $(subst =,,$(subst :,_,$(1)))
-design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_SOURCES),-f $(RTL_F))
+design_files  = $(if $(wildcard rtl/common/$(call design_top,$(1)).v),$(COMMON_SOURCES),\
+                  $(if $(filter sre_tcpm_%,$(call design_top,$(1))),-f $(TCPM_RTL_F),-f $(RTL_F)))
 
 # -----------------------------------------------------------------------------
 # Unit tests
@@ -110,6 +114,9 @@ export_reduced_SOURCES  := $(export_SOURCES)
 export_reduced_VFLAGS   := -GHEAVY_TABLES=4 -GHEAVY_DEPTH=128 -GLIGHT_COUNTERS=1024
 
 include dv/unit/heavy/heavy.mk
+
+# TCP monitor designs, model, unit and top-level tests
+include dv/tcpm/tcpm.mk
 
 # wall-clock limit of one simulation run in seconds
 TEST_TIMEOUT ?= 3600
@@ -187,7 +194,7 @@ define lint_design
 
 endef
 
-lint:
+lint: tcpm-h3-check
 	@$(call need,$(VERILATOR))
 	@$(call need,$(SLANG))
 	$(foreach design,$(DESIGNS),$(call lint_design,$(design)))
@@ -237,12 +244,13 @@ TEST_LONGEST := test-top-accuracy_s08 test-top-accuracy_s10 test-top-accuracy_s1
                 test-top-vplus_saturation_bytes test-heavy_saturate test-heavy_packet_saturate \
                 test-top-cfg_rewrite test-top-cfg_commit_race test-top-swap_in_flight \
                 test-top-random_100k
-TEST_TARGETS := $(addprefix test-,$(TESTS)) $(addprefix test-top-,$(TB_CI_TESTS))
+TEST_TARGETS := $(addprefix test-,$(TESTS)) $(addprefix test-top-,$(TB_CI_TESTS)) $(TCPM_TEST_TARGETS)
 
 test: $(filter $(TEST_TARGETS),$(TEST_LONGEST)) $(filter-out $(TEST_LONGEST),$(TEST_TARGETS)) \
-      model-selftest
-	@echo "test: passed model-selftest, $(words $(TESTS)) unit tests ($(TESTS)) and" \
-	  "$(words $(TB_CI_TESTS)) top-level tests ($(TB_CI_TESTS))"
+      model-selftest tcpm-model-selftest
+	@echo "test: passed model-selftest, tcpm-model-selftest, $(words $(TESTS)) unit tests ($(TESTS))," \
+	  "$(words $(TB_CI_TESTS)) top-level tests ($(TB_CI_TESTS)) and" \
+	  "$(words $(TCPM_TEST_TARGETS)) TCP monitor top-level tests"
 
 .SECONDARY: $(foreach test,$(TESTS),$(call unit_binary,$(test)))
 

@@ -454,9 +454,10 @@ the same cycle.
 =============
 
 The registers are 32 bits wide at the byte addresses listed below. Reads of
-reserved bits return zero. A read or write of an address that is not listed or
-not word aligned returns SLVERR, and a write to a read-only register returns
-SLVERR and changes nothing.
+reserved bits return zero, and writes to them are ignored. A read or write of
+an address that is not listed or not word aligned returns SLVERR, and a write
+to a read-only register returns SLVERR and changes nothing. A read that
+returns SLVERR returns zero data.
 
 An access runs through the steps listed in the following table. Cycle ``t``
 is the cycle named in the first column.

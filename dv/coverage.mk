@@ -7,7 +7,7 @@
 
 COV_DIR       := $(BUILD)/coverage
 COV_WAIVERS   := dv/coverage_waivers.txt
-COV_POINTS    := dv/tb/cover_points.txt
+COV_POINTS    := dv/tb/cover_points.txt dv/tcpm/tb/cover_points.txt
 COV_THRESHOLD := 90
 COV_FLAGS     := --coverage-line --coverage-user
 COV_CONFIG    := $(COV_DIR)/coverage.vlt
@@ -17,7 +17,7 @@ COV_UNCOVERED := $(COV_DIR)/uncovered.txt
 VERILATOR_COV ?= verilator_coverage
 
 # runs as target|binary|output prefix, from the Makefile and tb.mk
-COV_RUNS      = $(UNIT_RUNS) $(TB_RUNS)
+COV_RUNS      = $(UNIT_RUNS) $(TB_RUNS) $(TCPM_TB_RUNS)
 COV_BINARIES  = $(sort $(foreach run,$(COV_RUNS),$(word 2,$(subst |, ,$(run)))))
 
 # A data file without a single point from rtl/ means the run recorded nothing.
@@ -75,6 +75,7 @@ coverage: | $(filter test test-%,$(MAKECMDGOALS))
 	  awk -v waivers="$(COV_WAIVERS)" -v points="$(COV_POINTS)" -v summary=$(COV_SUMMARY) \
 	    -v uncovered=$(COV_UNCOVERED) -v threshold=$(COV_THRESHOLD) \
 	    -v units="$(strip $(TESTS))" -v tops="$(strip $(TB_CI_TESTS))" \
+    -v monitor_tests="$(strip $(patsubst test-tcpm-%,%,$(TCPM_TEST_TARGETS)))" \
 	    -v skipped="$(strip $(filter $(TB_KNOWN_FAIL),$(TB_TESTS) $(TB_SMALL_TESTS)))" -v failures="$$failed" \
 	    "$$COV_SUMMARY_AWK" $(COV_MERGED) || status=$$?; \
 	  cat $(COV_SUMMARY); \
@@ -173,8 +174,8 @@ function read_waivers(    entry, number, place, rest, text, why, file, line, fou
   close(waivers)
 }
 
-function read_points(    entry, label) {
-  while ((getline entry < points) > 0) {
+function read_points(file,    entry, label) {
+  while ((getline entry < file) > 0) {
     entry = trim(entry)
     if (entry == "" || substr(entry, 1, 1) == "#") continue
     label = entry
@@ -182,7 +183,7 @@ function read_points(    entry, label) {
     if (!(label in listed)) plan[++plan_count] = label
     listed[label] = 1
   }
-  close(points)
+  close(file)
 }
 
 function sort_list(list, count,    i, j, name) {
@@ -201,11 +202,15 @@ BEGIN {
     close(waivers)
     read_waivers()
   }
-  if ((getline entry < points) < 0) complain("the cover point list " points " cannot be read")
-  else {
-    close(points)
-    read_points()
-    if (plan_count == 0) complain("the cover point list " points " holds no label")
+  point_files = split(points, point_file, " ")
+  for (i = 1; i <= point_files; i++) {
+    before = plan_count
+    if ((getline entry < point_file[i]) < 0) complain("the cover point list " point_file[i] " cannot be read")
+    else {
+      close(point_file[i])
+      read_points(point_file[i])
+      if (plan_count == before) complain("the cover point list " point_file[i] " holds no label")
+    }
   }
 }
 
@@ -262,9 +267,11 @@ END {
     }
     total[key[1], key[4]]++
     all_total[key[4]]++
+    if (key[1] ~ /^rtl\/tcpm\//) monitor_total[key[4]]++
     if (points_hit[point] > 0) {
       hit[key[1], key[4]]++
       all_hit[key[4]]++
+      if (key[1] ~ /^rtl\/tcpm\//) monitor_hit[key[4]]++
     } else {
       load(key[1])
       printf "%s  %-6s %-10s %s\n", place, key[4], key[5], substr(source[key[1], key[2]], 1, 72) | sorter
@@ -285,6 +292,7 @@ END {
   print rule > summary
   print "Unit tests:        " units > summary
   print "Top-level tests:   " tops > summary
+  print "Monitor tests:     " monitor_tests > summary
   print "Known failures:    " (skipped == "" ? "none" : skipped " (not run)") > summary
   print "Failed tests:      " (failures == "" ? "none" : failures " (data left out)") > summary
   print "" > summary
@@ -306,6 +314,9 @@ END {
   printf "%-34s %7d / %5d %7.1f%% %8d / %5d %7.1f%%\n", "Total", \
     all_hit["line"], all_total["line"], pct(all_hit["line"], all_total["line"]), \
     all_hit["branch"], all_total["branch"], pct(all_hit["branch"], all_total["branch"]) > summary
+  printf "%-34s %7d / %5d %7.1f%% %8d / %5d %7.1f%%\n", "TCP monitor (rtl/tcpm)", \
+    monitor_hit["line"], monitor_total["line"], pct(monitor_hit["line"], monitor_total["line"]), \
+    monitor_hit["branch"], monitor_total["branch"], pct(monitor_hit["branch"], monitor_total["branch"]) > summary
   printf "%-34s %7d / %5d %7.1f%%\n", "Total line+branch", \
     all_hit["line"] + all_hit["branch"], all_total["line"] + all_total["branch"], \
     pct(all_hit["line"] + all_hit["branch"], all_total["line"] + all_total["branch"]) > summary
@@ -387,6 +398,10 @@ END {
   if (cover_count == 0) complain("the coverage data holds no cover property")
   if (plan_missed > 0) complain("cover points of the test plan not hit: " plan_missed)
   if (never > 0) complain("cover properties of the bound checkers never hit: " never)
+  monitor_ok = monitor_total["line"] > 0 && monitor_total["branch"] > 0 && \
+    100 * monitor_hit["line"] >= threshold * monitor_total["line"] && \
+    100 * monitor_hit["branch"] >= threshold * monitor_total["branch"]
+  if (!monitor_ok) complain("the TCP monitor RTL is below the threshold or has no points")
   if (!line_ok || !branch_ok || failures != "") failed = 1
   printf "Result: %s (line %.1f%%, branch %.1f%%, threshold %d%% each, %d of %d cover points hit)\n", \
     failed ? "FAIL" : "PASS", pct(all_hit["line"], all_total["line"]), \

@@ -69,6 +69,8 @@
 `define SRE_TCPM_EVT_DEPTH        128
 `define SRE_TCPM_SIZE_LOG2_MIN    4
 `define SRE_TCPM_SIZE_LOG2_MAX    16
+`define SRE_TCPM_EVT_DEPTH_MIN    32
+`define SRE_TCPM_EVT_DEPTH_MAX    1024
 
 // -----------------------------------------------------------------------------
 // Hashes
