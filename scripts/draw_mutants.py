@@ -22,7 +22,8 @@ import sys
 import tempfile
 
 # unit, control and datapath lines drawn, make target run against each
-# mutant; a unit's lines come from rtl/core/sre_<unit>.v and its sub-module files
+# mutant; a unit's lines come from rtl/core/sre_<unit>.v and its sub-module
+# files, and a monitor unit's (tcpm_<name>) from rtl/tcpm/sre_tcpm_<name>*.v
 UNITS = [
     ("ingress", 2, 2, "test-ingress"),
     ("hash",    0, 1, "test-top-heavy_rules"),
@@ -32,6 +33,12 @@ UNITS = [
     ("epoch",   2, 2, "test-epoch"),
     ("export",  3, 2, "test-export"),
     ("csr",     2, 2, "test-epoch"),
+    ("tcpm_ingress", 2, 2, "test-tcpm_ingress"),
+    ("tcpm_hash",    1, 2, "test-tcpm_ingress"),
+    ("tcpm_conn",    5, 5, "test-tcpm_conn"),
+    ("tcpm_track",   3, 3, "test-tcpm_track"),
+    ("tcpm_event",   2, 1, "test-tcpm-small_evt_fifo_full"),
+    ("tcpm_csr",     2, 2, "test-tcpm-registers"),
 ]
 
 # fixed operator list, tried in this order
@@ -142,7 +149,8 @@ def locate(path, line, old):
 
 def unit_rows(unit):
     """Candidate lines of a unit keyed by file:line."""
-    paths = sorted(pathlib.Path("rtl/core").glob(f"sre_{unit}*.v"))
+    folder = "rtl/tcpm" if unit.startswith("tcpm_") else "rtl/core"
+    paths = sorted(pathlib.Path(folder).glob(f"sre_{unit}*.v"))
     if not paths:
         sys.exit(f"missing unit files of {unit}")
     rows = {}
