@@ -186,8 +186,12 @@ def refill(existing, drop, seed):
     if missing:
         sys.exit(f"no rows {' '.join(sorted(missing))} in the table")
 
-    # lines in use, followed to where they are now
+    # lines in use, followed to where they are now, and the lines of rows
+    # that do not build, so that no replacement lands on them again
     taken = set()
+    for field, why in removed:
+        if why == "does not build":
+            taken.add(f"{field[2]}:{field[3]}")
     for row in kept:
         field = row.split("\t")
         status, where = locate(pathlib.Path(field[2]), int(field[3]), field[5])

@@ -18,7 +18,7 @@ cores="$(nproc 2>/dev/null || echo 2)"
 jobs="${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}"
 
 # Build folders and the work folder stay out of the copies
-excludes=(--exclude=./.git --exclude=./build)
+excludes=(--exclude=./.git --exclude=./build --exclude='./build_*')
 for folder in "${MUTANT_BUILD:-}" "${work}"; do
   [[ -n "${folder}" ]] || continue
   folder="$(realpath -m --relative-to="${root}" "${folder}")"
