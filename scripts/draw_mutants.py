@@ -10,8 +10,10 @@ operator of the fixed list that applies to it. Rows already in the table are
 kept as they are, so a later draw only adds rows.
 
 With --refill, a row whose line is gone from its file, or which is named with
---drop because it does not build, leaves the table, and one line of the same
-unit and kind is drawn in its place under the next free number.
+--drop because it does not build, leaves the table for dropped.tsv beside it,
+and one line of the same unit and kind is drawn in its place under the next
+free number, or of another unit of the same block when none is left. A line
+that did not build is never drawn again.
 """
 
 import argparse
@@ -167,7 +169,26 @@ def row_text(number, unit, place, row, test):
                       code.strip(), mutated.strip(), test])
 
 
-def refill(existing, drop, seed):
+def dropped_table(table):
+    """Record of the rows that left the table, next to it."""
+    return table.with_name("dropped.tsv")
+
+
+def read_dropped(path):
+    if not path.exists():
+        return []
+    return [row for row in path.read_text().splitlines()[1:] if row]
+
+
+def write_dropped(path, rows):
+    header = "id\tunit\tfile\tline\tkind\told\tnew\ttest\treason"
+    with path.open("w") as out:
+        out.write(header + "\n")
+        for row in rows:
+            out.write(row + "\n")
+
+
+def refill(existing, drop, seed, table):
     """Rows kept, rows removed and their replacements."""
     tests = {unit: test for unit, _, _, test in UNITS}
     kept, removed = [], []
@@ -187,11 +208,15 @@ def refill(existing, drop, seed):
         sys.exit(f"no rows {' '.join(sorted(missing))} in the table")
 
     # lines in use, followed to where they are now, and the lines of rows
-    # that do not build, so that no replacement lands on them again
+    # that did not build, now or in an earlier refill, so that no
+    # replacement lands on them again
     taken = set()
-    for field, why in removed:
-        if why == "does not build":
-            taken.add(f"{field[2]}:{field[3]}")
+    broken = [field for field, why in removed if why == "does not build"]
+    broken += [row.split("\t") for row in read_dropped(dropped_table(table))
+               if row.split("\t")[-1] == "does not build"]
+    for field in broken:
+        status, where = locate(pathlib.Path(field[2]), int(field[3]), field[5])
+        taken.add(f"{field[2]}:{where if where else field[3]}")
     for row in kept:
         field = row.split("\t")
         status, where = locate(pathlib.Path(field[2]), int(field[3]), field[5])
@@ -201,20 +226,27 @@ def refill(existing, drop, seed):
     added = []
     for field, why in removed:
         unit, kind = field[1], field[4]
-        rows = unit_rows(unit)
-        # a replacement line must be unique in its file, so it can be followed
-        pool = []
-        for place, row in rows.items():
-            name = place.split(":")[0]
-            same = sum(1 for text in pathlib.Path(name).read_text().splitlines()
-                       if code_of(text) == row[0].strip())
-            if row[2] == kind and place not in taken and same == 1:
-                pool.append(place)
-        picked = shuffled(pool, f"{seed}-{unit}-{kind}-{field[0]}")[:1]
-        if not picked:
+        # A unit with no line of the kind left passes the row to the other
+        # units of its block, so the control and datapath halves stay even.
+        block = [name for name, _, _, _ in UNITS
+                 if name != unit and name.startswith("tcpm_") == unit.startswith("tcpm_")]
+        for source in [unit] + block:
+            rows = unit_rows(source)
+            pool = []
+            for place, row in rows.items():
+                name = place.split(":")[0]
+                same = sum(1 for text in pathlib.Path(name).read_text().splitlines()
+                           if code_of(text) == row[0].strip())
+                # a replacement line must be unique in its file, so it can be followed
+                if row[2] == kind and place not in taken and same == 1:
+                    pool.append(place)
+            if pool:
+                break
+        if not pool:
             sys.exit(f"{unit}: no {kind} line left to replace {field[0]}")
+        picked = shuffled(pool, f"{seed}-{source}-{kind}-{field[0]}")[:1]
         taken.add(picked[0])
-        added.append(row_text(next_id, unit, picked[0], rows[picked[0]], tests[unit]))
+        added.append(row_text(next_id, source, picked[0], rows[picked[0]], tests[source]))
         print(f"{field[0]} leaves the table ({why}), M{next_id:02d} replaces it")
         next_id += 1
     return kept, added
@@ -241,7 +273,12 @@ def main():
     if args.refill:
         if not existing:
             sys.exit(f"{table} holds no rows")
-        kept, added = refill(existing, set(args.drop), args.seed)
+        kept, added = refill(existing, set(args.drop), args.seed, table)
+        gone = [row for row in existing if row not in kept]
+        reasons = {row.split("\t")[0]: ("does not build" if row.split("\t")[0] in args.drop
+                                          else "line gone") for row in gone}
+        write_dropped(dropped_table(table), read_dropped(dropped_table(table)) +
+                      [row + "\t" + reasons[row.split("\t")[0]] for row in gone])
         write_table(table, kept + added)
         print(f"{len(existing) - len(kept)} rows removed, {len(added)} rows added to {table}")
         return
