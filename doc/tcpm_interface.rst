@@ -296,8 +296,10 @@ and sets ``data_seen[d]``, and its segment is inserted into tracker bank
 ``d`` (section 8.1).
 
 Reordering in the network before the monitor reads as retransmission. A
-segment that the monitor did not see the first copy of (after
-initialization, install, restart or a disable) is timed like a new segment.
+segment whose first copy the monitor did not see (after initialization,
+install, restart or a disable) is timed like a new segment when it starts at
+or above the highest segment end seen, and reported as a retransmission
+otherwise.
 
 6.3 Acknowledgment
 ------------------
@@ -557,6 +559,9 @@ can tell, and tests of the ground truth exclude them:
 - Reordering before the monitor reads as retransmission.
 - Two connections with the same index and signature share an entry, and two
   with the same tag can match each other's slots.
+- A tuple reused after FIN in both directions whose new SYN does not reach
+  the monitor is held as the old connection, so its first records are
+  compared with the old sequence state.
 - A segment that is only covered by a later cumulative acknowledgment never
   matches. Its slot stays until an insert takes it or it ages out.
 - An age of 2^41 cycles or more is taken modulo 2^41.
