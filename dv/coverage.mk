@@ -127,7 +127,7 @@ function read_waivers(    entry, number, place, rest, text, why, file, line, fou
     sub(/[ \t].*$$/, "", place)
     rest = trim(substr(entry, length(place) + 1))
     if (place == "cover") {
-      if (split(rest, field, /[ \t]+/) < 3 || field[1] !~ /^dv\/checkers\/.+\.sv$$/) {
+      if (split(rest, field, /[ \t]+/) < 3 || field[1] !~ /^dv\/(tcpm\/)?checkers\/.+\.sv$$/) {
         complain(sprintf("%s line %d needs cover dv/checkers/<file> <name> <reason>", waivers, number))
         continue
       }
@@ -232,7 +232,7 @@ substr($$0, 1, 3) == "C '" {
   if (file ~ /^rtl\// && (kind == "line" || kind == "branch")) {
     point = file SUBSEP line SUBSEP column SUBSEP kind SUBSEP label
     points_hit[point] += count
-  } else if (kind == "user" && file ~ /^dv\/(checkers|tb)\//) {
+  } else if (kind == "user" && file ~ /^dv\/(tcpm\/)?(checkers|tb)\//) {
     cover = label SUBSEP file
     cover_hits[cover] += count
     label_hits[label] += count

@@ -92,24 +92,18 @@ module sre_tcpm_conn_checker #(
     end
   end
 
-  record_t at_cd;
-  record_t at_cw;
-
-  assign at_cd = history[TO_CD];
-  assign at_cw = history[TO_CW];
-
   // ---------------------------------------------------------------------------
   // Outcomes
   // ---------------------------------------------------------------------------
   logic tracked;
   logic any_result;
 
-  assign tracked = (cd_held || cd_install) && !(cd_held && at_cw.flags[`SRE_TCPM_FLAG_RST]);
+  assign tracked = (cd_held || cd_install) && !(cd_held && history[TO_CW].flags[`SRE_TCPM_FLAG_RST]);
   assign any_result = |{cd_held, cd_install, cd_replace, cd_untracked, cd_dup_ack, cd_retrans,
                         cd_insert, cd_lookup, cd_sample_ok};
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) cd_valid == at_cw.active)
+  assert property (@(posedge clk) disable iff (!rst_n) cd_valid == history[TO_CW].active)
   else
     $error(
         "sre_tcpm_conn: cd_valid %0b differs from the record of %0d cycles before", cd_valid, TO_CW
@@ -173,8 +167,8 @@ module sre_tcpm_conn_checker #(
 
   a_write_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-      conn_init_done && table_wr_en |-> table_wr_addr == at_cw.index)
-  else $error("sre_tcpm_conn: write to %0d for a record of index %0d", table_wr_addr, at_cw.index);
+      conn_init_done && table_wr_en |-> table_wr_addr == history[TO_CW].index)
+  else $error("sre_tcpm_conn: write to %0d for a record of index %0d", table_wr_addr, history[TO_CW].index);
 
   a_rst_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -185,8 +179,8 @@ module sre_tcpm_conn_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       conn_init_done && table_wr_en && tracked |->
           table_wr_data[`SRE_TCPM_ENT_VALID_BIT] &&
-          table_wr_data[`SRE_TCPM_ENT_SIG_LSB+:SIG_W] == at_cw.signature &&
-          table_wr_data[`SRE_TCPM_ENT_TIME_LSB+:STAMP_W] == at_cw.time_stamp)
+          table_wr_data[`SRE_TCPM_ENT_SIG_LSB+:SIG_W] == history[TO_CW].signature &&
+          table_wr_data[`SRE_TCPM_ENT_TIME_LSB+:STAMP_W] == history[TO_CW].time_stamp)
   else $error("sre_tcpm_conn: tracked record wrote a wrong valid bit, signature or time");
 
   // ---------------------------------------------------------------------------
@@ -252,40 +246,40 @@ module sre_tcpm_conn_checker #(
   logic               expected_live;
 
   always_comb begin
-    expected_word = (table_wr_en && table_wr_addr == at_cd.index) ? table_wr_data :
-        mirror[at_cd.index];
-    expected_age = at_cd.time_stamp - expected_word[`SRE_TCPM_ENT_TIME_LSB+:STAMP_W];
-    expected_live = expected_word[`SRE_TCPM_ENT_VALID_BIT] && ({1'b0, expected_age} < at_cd.bound);
+    expected_word = (table_wr_en && table_wr_addr == history[TO_CD].index) ? table_wr_data :
+        mirror[history[TO_CD].index];
+    expected_age = history[TO_CD].time_stamp - expected_word[`SRE_TCPM_ENT_TIME_LSB+:STAMP_W];
+    expected_live = expected_word[`SRE_TCPM_ENT_VALID_BIT] && ({1'b0, expected_age} < history[TO_CD].bound);
   end
 
   a_view_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       cd_active |-> cd_view_valid == expected_word[`SRE_TCPM_ENT_VALID_BIT])
-  else $error("sre_tcpm_conn: entry %0d valid bit differs from a sequential read", at_cd.index);
+  else $error("sre_tcpm_conn: entry %0d valid bit differs from a sequential read", history[TO_CD].index);
 
   a_view_live :
   assert property (@(posedge clk) disable iff (!rst_n) cd_active |-> cd_view_live == expected_live)
   else
     $error(
         "sre_tcpm_conn: entry %0d live %0b, age %0d against bound %0d",
-        at_cd.index,
+        history[TO_CD].index,
         cd_view_live,
         expected_age,
-        at_cd.bound
+        history[TO_CD].bound
     );
 
   // The signature compare counts only on a valid entry
   a_view_match :
   assert property (@(posedge clk) disable iff (!rst_n)
       cd_active && expected_word[`SRE_TCPM_ENT_VALID_BIT] |-> cd_view_match ==
-          (expected_word[`SRE_TCPM_ENT_SIG_LSB+:SIG_W] == at_cd.signature))
-  else $error("sre_tcpm_conn: entry %0d signature match differs", at_cd.index);
+          (expected_word[`SRE_TCPM_ENT_SIG_LSB+:SIG_W] == history[TO_CD].signature))
+  else $error("sre_tcpm_conn: entry %0d signature match differs", history[TO_CD].index);
 
   a_view_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       cd_active |-> cd_view_dirs == expected_word[`SRE_TCPM_ENT_DIR0_LSB+:DIRS_W])
   else
-    $error("sre_tcpm_conn: entry %0d direction fields differ from a sequential read", at_cd.index);
+    $error("sre_tcpm_conn: entry %0d direction fields differ from a sequential read", history[TO_CD].index);
 
   // ---------------------------------------------------------------------------
   // Coverage

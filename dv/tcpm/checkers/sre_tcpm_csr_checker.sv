@@ -280,14 +280,12 @@ module sre_tcpm_csr_checker #(
   // The high word latched by a low-word read is the one of the value that
   // the low word came from, found inside the window.
   always_ff @(posedge clk) begin
-    logic [47:0] value;
     if (!rst_n) begin
       for (int n = 0; n < COUNTERS; n++) begin
         latched_high[n] <= '0;
       end
     end else if (read_done && is_counter(read_addr) && !read_addr[2]) begin
-      value = read_low_min + 48'(s_axil_rdata - read_low_min[31:0]);
-      latched_high[read_counter] <= value[47:32];
+      latched_high[read_counter] <= 16'((read_low_min + 48'(s_axil_rdata - read_low_min[31:0])) >> 32);
     end
   end
 

@@ -53,6 +53,8 @@ module sre_tcpm_event_checker #(
     logic [31:0]  ack;
   } record_t;
 
+  // The valid bit of the record only steers when the event is expected
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [511:0] build_event(record_t record, logic retransmit, logic sample,
                                                logic [40:0] rtt);
     logic [511:0] beat;
@@ -76,6 +78,7 @@ module sre_tcpm_event_checker #(
     end
     return beat;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                 past_valid;
   record_t              record_pipe     [DELAY];
