@@ -78,7 +78,8 @@ smoke                           Records and queries in key mode 0, two exports
 key_modes                       Every key mode and the version filter, counters
 count_modes                     Packet and byte mode, lengths 0 to 65,535
 heavy_rules                     Install, match, charge and eviction on a few bucket sets at λ 2,
-                                4 and 32, with evictions in every epoch
+                                4 and 32, with directed evictions opening every epoch: at least
+                                four at λ = 32 in packet mode and one in every other epoch
 install_flag                    Install behind a flagged lower bucket after an eviction
 random_100k                     At least 100,000 records over every key and count mode, eight
                                 epochs exported by command swap
@@ -170,21 +171,20 @@ axil_ring_reset_read            RING_COUNT and SLOT_STRIDE writes with export di
 accuracy_s08                    Zipf trace of skew 0.8
 accuracy_s10                    Zipf trace of skew 1.0
 accuracy_s12                    Zipf trace of skew 1.2
-heavy_rules_lambda32_packets    heavy_rules on a seed that brings no eviction at λ = 32 in packet
-                                mode (known failure)
-cfg_rewrite_commit_quotas       cfg_rewrite on a seed with no commit inside a rewrite (known
-                                failure)
-counters_ipv4_pool              counters on a seed whose first flow pool is all IPv4, so nothing
-                                is filtered (known failure)
+heavy_rules_lambda32_packets    heavy_rules on a second seed, on which the random stimulus alone
+                                once brought no eviction at λ = 32 in packet mode
+cfg_rewrite_commit_quotas       cfg_rewrite on a second seed, on which the random stimulus alone
+                                once brought no commit inside a rewrite
+counters_ipv4_pool              counters on a second seed, whose first flow pool is all IPv4
 ==============================  ==================================================================
 
 Every top-level test compares every response and every exported slot and
 completion record with the reference model, and checks the sum invariant of
 both rows on every epoch exported with its light array.
 
-The last three tests keep seeds on which the random stimulus of heavy_rules,
-cfg_rewrite and counters misses a quota that the test checks. They are left
-out of ``make test`` until the stimulus guarantees the quota. Outside CI the
+The last three tests run heavy_rules, cfg_rewrite and counters on seeds on
+which their random stimulus once missed a quota. Directed records and steered
+arming now reach every quota by construction. Outside CI the
 random and directed top-level tests ran 355 times on new seeds (24 million
 records, 1.4 million responses and 3,436 exports) with no disagreement with
 the reference model.

@@ -159,6 +159,104 @@ class sre_tb_tests;
     return words;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Directed evictions
+  // ---------------------------------------------------------------------------
+  function bit same_bucket_set(bit [127:0] first, bit [127:0] second);
+    sre_tb_matrix_t words;
+    words = env.epoch_matrix[env.sb.epoch];
+    for (int c = 0; c < int'(env.light_column(0)); c++) begin
+      bit [127:0] column;
+      column = {words[4*c+3], words[4*c+2], words[4*c+1], words[4*c]};
+      if (^(first & column) != ^(second & column)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Draws IPv4 flows until count of them have distinct 5-tuple keys in the
+  // bucket set of the first. The heavy columns must be sparse.
+  function void same_set_flows(ref sre_tb_flow_t flows[$], input int unsigned count);
+    bit          [127:0] keys  [$];
+    int unsigned         draws;
+
+    flows.delete();
+    draws = 0;
+    while (flows.size() < count) begin
+      sre_tb_flow_t         flow;
+      bit           [127:0] key;
+      bit                   fits;
+      if (++draws > 100000) $fatal(1, "no %0d keys share a bucket set", count);
+      flow.src     = rng.next128();
+      flow.dst     = rng.next128();
+      flow.sport   = 16'(rng.next32());
+      flow.dport   = 16'(rng.next32());
+      flow.proto   = rng.chance(50) ? 8'd6 : 8'd17;
+      flow.version = 4'd4;
+      key          = record_key(record_pack(flow, 16'd0, '0), 0);
+      fits         = keys.size() == 0 || same_bucket_set(keys[0], key);
+      foreach (keys[i]) if (keys[i] == key) fits = 1'b0;
+      if (fits) begin
+        keys.push_back(key);
+        flows.push_back(flow);
+      end
+    end
+  endfunction
+
+  // Records for an empty bank in the IPv4 5-tuple mode that evict evictions
+  // times. One record of each of T keys fills a bucket set, so every bucket
+  // holds the same vote+ and each charge lands on sub-table 0. Two more keys
+  // then take turns sending λ records of the same length, and every turn
+  // evicts the entry that the previous one installed. Each record after the
+  // fill makes one light update. The length must not be zero in byte mode.
+  function void eviction_records(ref bit [383:0] recs[$], input int unsigned evictions,
+                                 bit [15:0] length);
+    sre_tb_flow_t flows[$];
+    sre_tb_flow_t flow;
+    int unsigned challenger;
+    int unsigned lambda;
+
+    if (env.active_key_mode != 0) $fatal(1, "directed evictions need key mode 0");
+    lambda = 1 << env.active_lambda_log2;
+    same_set_flows(flows, env.heavy_tables + 2);
+    recs.delete();
+
+    // fill
+    for (int t = 0; t < int'(env.heavy_tables); t++) begin
+      flow = flows[t];
+      recs.push_back(directed_record(flow, length));
+    end
+
+    // turns of λ charges
+    for (int e = 0; e < int'(evictions); e++) begin
+      challenger = env.heavy_tables + e % 2;
+      flow = flows[challenger];
+      for (int r = 0; r < int'(lambda); r++) recs.push_back(directed_record(flow, length));
+    end
+  endfunction
+
+  // runs the directed records alone and checks their evictions on the model
+  task run_evictions(int unsigned evictions, bit [15:0] length);
+    bit              [383:0] recs      [$];
+    bit              [143:0] no_queries[$];
+    longint unsigned         start;
+    longint unsigned         made;
+
+    env.sb.flush();
+    start = sre_model_counter(CNT_EVICTIONS);
+    eviction_records(recs, evictions, length);
+    env.run_traffic(recs, no_queries);
+    env.sb.flush();
+    made = sre_model_counter(CNT_EVICTIONS) - start;
+    if (made != 64'(evictions))
+      env.fail($sformatf("directed records made %0d evictions, expected %0d", made, evictions));
+  endtask
+
+  function bit [383:0] directed_record(sre_tb_flow_t flow, bit [15:0] length);
+    flow.src[127:32] = {rng.next32(), rng.next64()};
+    flow.dst[127:32] = {rng.next32(), rng.next64()};
+    return record_pack(flow, length, {4'(rng.next32()), rng.next64()});
+  endfunction
+
   task set_rates(int unsigned record_percent, int unsigned query_percent,
                  int unsigned ready_percent);
     env.records.rate_percent = record_percent;
@@ -245,11 +343,14 @@ class sre_tb_tests;
   // ---------------------------------------------------------------------------
   // Heavy columns are zero apart from bit 0 of index 0 and of index T/2, so
   // every key falls into one of a few bucket sets and install, match, charge
-  // and eviction all happen within a small key pool.
+  // and eviction all happen within a small key pool. Each epoch opens with
+  // directed evictions, because the skewed draw alone often leaves the
+  // entries at λ = 32 in packet mode too heavy to evict.
   task heavy_rules();
     sre_tb_matrix_t  words;
     longint unsigned evictions_before;
     longint unsigned evictions_after;
+    int unsigned     needed;
     int              lambdas          [3] = '{1, 2, 5};
 
     set_rates(100, 100, 50);
@@ -262,15 +363,22 @@ class sre_tb_tests;
     make_pool(24, 100, 0);
 
     for (int step = 0; step < 6; step++) begin
+      needed = env.active_count_mode == 0 && env.active_lambda_log2 == 5 ? 4 : 1;
       env.read_counter(CNT_EVICTIONS, evictions_before);
+      run_evictions(needed, 16'(rng.range(40, 1500)));
       epoch(3000, 150, step % 2 == 1 ? LENGTHS_WIDE : LENGTHS_TYPICAL);
       env.check_counters();
       env.read_counter(CNT_EVICTIONS, evictions_after);
       $display("[%0d] heavy_rules epoch %0d (count mode %0d, lambda log2 %0d): %0d evictions",
                env.ctl.cycle, env.sb.epoch, env.active_count_mode, env.active_lambda_log2,
                evictions_after - evictions_before);
-      if (evictions_after == evictions_before)
-        env.fail($sformatf("no eviction in epoch %0d", env.sb.epoch));
+      if (evictions_after - evictions_before < 64'(needed))
+        env.fail($sformatf(
+                 "%0d evictions in epoch %0d, test needs %0d",
+                 evictions_after - evictions_before,
+                 env.sb.epoch,
+                 needed
+                 ));
       if (step < 5) stage(0, (step + 1) % 2, lambdas[(step+1)/2], 1'b1);
       env.command_swap();
     end

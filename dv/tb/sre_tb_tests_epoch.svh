@@ -567,6 +567,9 @@ class sre_tb_tests_epoch extends sre_tb_tests;
   // words and the mode, arming some sets and not others, with traffic and
   // queries running. Exports never defer at that length. Each commit's
   // generation decides, by the model, which side of it the writes fell on.
+  // While fewer than three armed or three unarmed commits have been placed,
+  // a round arms or leaves its set unarmed as the shortfall needs and waits
+  // for the next commit.
   task cfg_rewrite();
     longint rewrite_start[$];
     longint rewrite_end  [$];
@@ -584,28 +587,42 @@ class sre_tb_tests_epoch extends sre_tb_tests;
     env.request_swap();
     env.wait_epoch(env.sb.epoch + 1, 20000);
 
-    while (env.commits_placed < 11) begin
+    while (env.commits_placed < 11 || env.armed_commits < 3 || env.unarmed_commits < 3) begin
       sre_tb_matrix_t words;
       bit             slow;
+      bit             arm;
+      bit             settle;
       int unsigned    mode;
-      words = env.random_matrix();
-      slow  = rng.chance(50);
-      rewrite_start.push_back(env.ctl.cycle);
+      int unsigned    target;
+      longint         start;
+      words  = env.random_matrix();
+      slow   = rng.chance(50);
+      arm    = rng.chance(60);
+      settle = arm && rng.chance(50);
+      if (env.armed_commits < 3) {arm, settle} = 2'b11;
+      else if (env.unarmed_commits < 3) {arm, settle} = 2'b01;
+
+      start = env.ctl.cycle;
+      rewrite_start.push_back(start);
       for (int i = 0; i < int'(env.matrix_words); i++) begin
         csr_shadow_write(reg_matrix_base + 4 * i, words[i]);
         if (slow) env.wait_cycles(rng.below(40));
+
+        // The first rewrite holds at its middle word until a timer commit
+        // has been placed after its start, so that one commit always meets
+        // a half-written set.
+        if (rewrite_start.size() == 1 && i == int'(env.matrix_words) / 2)
+          wait_commit_after(start, 30000);
       end
       mode = field_put(rng.below(4), mode_key) | field_put(rng.below(2), mode_count) |
           field_put(rng.chance(10) ? rng.below(8) : rng.range(1, 5), mode_lambda);
       csr_shadow_write(reg_cfg_mode, mode);
       csr_shadow_write(reg_cfg_epoch_len, 20000);
       rewrite_end.push_back(env.ctl.cycle);
-      if (rng.chance(60)) begin
-        int unsigned target;
-        env.arm_write();
-        target = env.sb.epoch + 1;
-        if (rng.chance(50)) env.wait_epoch(target, 60000);
-      end
+
+      if (arm) env.arm_write();
+      target = env.sb.epoch + 1;
+      if (settle) env.wait_epoch(target, 60000);
       env.wait_cycles(rng.below(12000));
       random_rates();
       env.sink.stall_permille = 1;
@@ -637,6 +654,18 @@ class sre_tb_tests_epoch extends sre_tb_tests;
       env.fail("too few armed or unarmed commits");
     if (during < 1) env.fail("no commit fell inside a rewrite");
     env.finish_lazy(10, 1000, "cfg_rewrite");
+  endtask
+
+  task wait_commit_after(longint cycle, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (env.commit_cycles.size() == 0 ||
+           env.commit_cycles[env.commit_cycles.size()-1] <= cycle) begin
+      env.wait_cycles(10);
+      waited += 10;
+      if (waited > limit)
+        $fatal(1, "no commit placed within %0d cycles of cycle %0d", limit, cycle);
+    end
   endtask
 
   // shadow write with the mirror of the environment kept in step

@@ -1521,13 +1521,26 @@ class sre_tb_tests_export extends sre_tb_tests;
   // Heavy indices 0 and T/2 take one bit each and the others none, so keys
   // share a few bucket sets and evictions are frequent. Light indices are all
   // zero, so every light update lands on one counter per row, and
-  // maximum-length records saturate it in byte mode.
+  // maximum-length records saturate it in byte mode. The first epoch opens
+  // with 40 directed evictions of maximum-length records, whose 80 light
+  // updates of 1,024 units saturate that counter on their own.
   function void saturating_records(ref bit [383:0] recs[$], input int unsigned count);
     for (int i = 0; i < count; i++) begin
       bit [383:0] rec;
       rec = make_record(rng.below(pool.size()), LENGTHS_TYPICAL);
       rec[311:296] = 16'hFFFF;
       recs.push_back(rec);
+    end
+  endfunction
+
+  // IPv6 records and records of an unknown version, placed at random among
+  // the others
+  function void filtered_records(ref bit [383:0] recs[$], input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      bit [383:0] rec;
+      rec = make_record(rng.below(pool.size()), LENGTHS_WIDE);
+      rec[315:312] = i % 2 == 0 ? 4'd6 : 4'(rng.range(7, 15));
+      recs.insert(rng.below(recs.size() + 1), rec);
     end
   endfunction
 
@@ -1567,8 +1580,10 @@ class sre_tb_tests_export extends sre_tb_tests;
 
     // epoch 1: byte mode at λ = 2, evictions and light saturations
     make_pool(40, 85, 10);
+    run_evictions(40, 16'hFFFF);
     make_records(recs, 4000, LENGTHS_WIDE);
     saturating_records(recs, 400);
+    filtered_records(recs, 8);
     make_queries(qrys, 200, env.active_key_mode);
     env.run_traffic(recs, qrys);
     env.sb.flush();

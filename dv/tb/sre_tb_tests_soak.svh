@@ -16,9 +16,8 @@ class sre_tb_tests_soak extends sre_tb_tests_export;
   // ---------------------------------------------------------------------------
   // heavy_rules_lambda32_packets
   // ---------------------------------------------------------------------------
-  // The heavy_rules sequence on a seed whose skewed key draw brings no
-  // eviction in the 3,000 records of the packet-mode epoch at λ = 32. That
-  // epoch must still reach one.
+  // The heavy_rules sequence on a seed kept because its skewed key draw
+  // alone left the packet-mode epoch at λ = 32 without an eviction.
   task heavy_rules_lambda32_packets();
     heavy_rules();
   endtask
@@ -26,11 +25,9 @@ class sre_tb_tests_soak extends sre_tb_tests_export;
   // ---------------------------------------------------------------------------
   // cfg_rewrite_commit_quotas
   // ---------------------------------------------------------------------------
-  // The cfg_rewrite sequence on a seed whose random arming and waits fall
-  // short of one of its quotas: a commit inside a rewrite, and three armed
-  // and three unarmed commits. The seed keeps its shortfall only while the
-  // export and register timing stay as they are, because the waits follow
-  // the commits.
+  // The cfg_rewrite sequence on a seed kept because its random arming and
+  // waits alone fell short of a commit quota (a commit inside a rewrite, or
+  // three armed and three unarmed commits).
   task cfg_rewrite_commit_quotas();
     epochs.cfg_rewrite();
   endtask
@@ -39,9 +36,9 @@ class sre_tb_tests_soak extends sre_tb_tests_export;
   // counters_ipv4_pool
   // ---------------------------------------------------------------------------
   // The counters sequence on a seed whose first pool of 40 flows is all
-  // IPv4, so the IPv4 5-tuple epoch that must count a filtered record sees
-  // none. The pool takes the first draws of the test's own random source,
-  // so the seed keeps it whatever the timing.
+  // IPv4, so that the IPv4 5-tuple epoch filters only the eight records of
+  // other versions that the test adds. The pool takes the first draws of the
+  // test's own random source, so the seed keeps it whatever the timing.
   task counters_ipv4_pool();
     counters();
   endtask

@@ -44,7 +44,7 @@ include dv/tb/tests_small.mk
 
 # tests that fail, listed in the README as known issues;
 # test-top runs every test, and make test and test-top-ci leave these out
-TB_KNOWN_FAIL   := heavy_rules_lambda32_packets cfg_rewrite_commit_quotas counters_ipv4_pool
+TB_KNOWN_FAIL   :=
 
 TB_CI_TESTS     := $(filter-out $(TB_KNOWN_FAIL),$(TB_TESTS) $(TB_SMALL_TESTS))
 
