@@ -57,6 +57,7 @@ class sre_tcpm_tb_scoreboard;
   longint                            total_drops;
   longint                            latency_checks;
   longint                            ready_low_cycles;
+  longint                            ready_checked_cycles;
   longint                            stalled_records;
   int unsigned                       resets;
   int unsigned                       max_fill;
@@ -168,7 +169,10 @@ class sre_tcpm_tb_scoreboard;
     int             has_event;
     longint         counts    [COUNTERS];
 
-    if (rec_vif.tready !== 1'b1 && now >= init_cycles) ready_low_cycles++;
+    if (now >= init_cycles) begin
+      ready_checked_cycles++;
+      if (rec_vif.tready !== 1'b1) ready_low_cycles++;
+    end
     if (!(rec_vif.tvalid === 1'b1 && rec_vif.tready === 1'b1)) return;
 
     tdata     = rec_vif.tdata;
@@ -336,7 +340,7 @@ class sre_tcpm_tb_scoreboard;
 
   function string summary();
     return $sformatf(
-        "%0d records, %0d events (%0d samples, %0d retransmissions), %0d dropped, %0d latency checks, %0d records under a stalled event port, FIFO fill up to %0d, %0d resets",
+        "%0d records, %0d events (%0d samples, %0d retransmissions), %0d dropped, %0d latency checks, %0d records under a stalled event port, FIFO fill up to %0d, %0d resets, tready low in %0d of %0d cycles after initialization",
         total_records,
         total_events,
         total_samples,
@@ -345,7 +349,9 @@ class sre_tcpm_tb_scoreboard;
         latency_checks,
         stalled_records,
         max_fill,
-        resets
+        resets,
+        ready_low_cycles,
+        ready_checked_cycles
     );
   endfunction
 endclass

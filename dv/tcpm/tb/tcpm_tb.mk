@@ -9,8 +9,9 @@ TCPM_TB_SMALL_BUILD  ?= $(BUILD)/tcpm_tb_small
 TCPM_TB_SMALL_BINARY := $(TCPM_TB_SMALL_BUILD)/obj/Vtb_tcpm_top
 
 # The reduced-size build has entries and slots that collide within a few
-# connections. Its tests are named small_<name>.
-TCPM_TB_SMALL_PARAMS := -GCONN_ENTRIES=16 -GTRACK_SLOTS=16 -GEVT_DEPTH=32
+# connections, and a tracker twice as deep as the connection table, so that
+# initialization ends with the deeper table. Its tests are named small_<name>.
+TCPM_TB_SMALL_PARAMS := -GCONN_ENTRIES=16 -GTRACK_SLOTS=32 -GEVT_DEPTH=32
 
 # -----------------------------------------------------------------------------
 # Tests
