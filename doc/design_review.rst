@@ -380,3 +380,86 @@ wrongly. The findings are listed in the following table.
      - The three registers are reset. The bank sweep is a module of its own
        (sre_export_sweep).
      - The export unit tests and the top-level export tests.
+
+6. TCP Monitor
+==============
+
+The plan of the TCP monitor was reviewed before its design work by a reviewer
+who had no part in it and got only the requirements and the plan. The budgets
+were recomputed and held: the IN1 add beside the endpoint compare (about
+2.0 ns), the connection decision loop (about 1.6 ns), the one-stage hash and
+the tile count. Each finding below was shown with a failing case, and the
+plan was changed as stated before the RTL was written. The findings are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - TM-1
+     - A slot holds segment end 1100 of a connection. Its acknowledgment and a
+       duplicate arrive two cycles apart. With tracker forwarding two stages
+       ahead of its decision, the first match frees the slot at the write
+       stage while the duplicate is already past forwarding, so the duplicate
+       matches again and a second sample leaves. A two-cycle round trip is
+       lost the same way.
+     - Serious
+     - The tracker reads one stage after the connection table, so its
+       forwarding sits directly before its decision, and the record at the
+       decision hands its written slot to its successor.
+     - Unit tests ``tcpm_track`` and ``tcpm_track_small`` (a duplicate
+       acknowledgment and a data and acknowledgment pair at distances 1 to 6
+       cycles, with idle cycles and other connections between), and
+       top-level test ``ack_distance``.
+   * - TM-2
+     - The client retransmits sequence 1000 (length 500) on a record that also
+       acknowledges a timed server segment. Rule 2 reports a retransmission
+       and rule 5 a sample, but one event of one type per record was planned.
+     - Serious
+     - One event beat per record carries either result or both, with two
+       flags.
+     - Top-level test ``retx_with_ack``.
+   * - TM-3
+     - After FIN in both directions the entry is still valid. The client
+       reuses its port with a SYN below the old highest segment end, which
+       reads as a retransmission, and every segment up to the old end is
+       reported and never timed.
+     - Serious
+     - A SYN without ACK on a held entry starts the connection afresh and is
+       counted as a replacement, unless it repeats the SYN already seen.
+     - Top-level test ``fin_reuse`` (reuse with a lower and a higher initial
+       sequence number, and a repeated SYN).
+   * - TM-4
+     - A transfer acknowledged every second segment times about 800,000
+       segments a second. The odd segments' ends never return as an
+       acknowledgment, so keeping live slots drops about 91% of inserts at a
+       100 ms timeout.
+     - Serious
+     - An insert always takes its slot, newest first, and a displaced live
+       slot is counted as a tracker collision.
+     - Top-level test ``traffic_bulk`` (delayed acknowledgments at full rate,
+       samples and collisions reconciled with the generator).
+   * - TM-5
+     - The block is disabled while a connection moves 3 GB, then enabled. The
+       next segment lies 2^31 or more past the stored highest end, reads as a
+       retransmission, and a flood of false events follows.
+     - Moderate
+     - An enable latches the time, and every entry and slot written before it
+       reads as not live. A held entry idle past the idle timeout also starts
+       afresh.
+     - Top-level test ``reenable``.
+   * - TM-6
+     - After a reset in loss recovery the first record of a connection is a
+       retransmission. It installs the connection with no data seen, is
+       timed, and its acknowledgment yields a sample.
+     - Moderate
+     - The specification states that a retransmission whose first copy the
+       monitor never held is timed, and the ground truth applies only to
+       segments whose first copy the monitor held.
+     - Top-level tests ``reset_recovery`` (model comparison) and
+       ``traffic_reset_recovery`` (ground truth limited as stated).

@@ -88,8 +88,9 @@ class sre_tcpm_tb_tests_periphery extends sre_tcpm_tb_tests;
   // evt_fifo_full
   // ---------------------------------------------------------------------------
   // m_axis_evt_tready is held low while 10,000 retransmissions arrive at full
-  // rate, one event each. The record port never waits, the FIFO takes
-  // EVT_DEPTH events and every other one is dropped and counted. A phase of
+  // rate, one event each. The scoreboard fails the test on any cycle of
+  // s_axis_rec_tready low, the FIFO takes EVT_DEPTH events and every other
+  // one is dropped and counted. A phase of
   // random traffic with a slow sink follows, with drops predicted cycle by
   // cycle.
   task evt_fifo_full();
@@ -151,7 +152,7 @@ class sre_tcpm_tb_tests_periphery extends sre_tcpm_tb_tests;
   // ---------------------------------------------------------------------------
   // reset_traffic
   // ---------------------------------------------------------------------------
-  // Resets of 1 to 8 cycles at random points of full-rate traffic, some of
+  // Resets of 1 to 8 cycles at random points of full-rate traffic, one of
   // them during a register write, each followed by initialization, the
   // enable and a counter check.
   task reset_traffic();
@@ -398,7 +399,7 @@ class sre_tcpm_tb_tests_periphery extends sre_tcpm_tb_tests;
     send_all();
     env.check_counters();
 
-    // each counter latches its own high word at its low-word read
+    // high words read zero, before and after the low-word reads
     env.read_ok(`SRE_TCPM_REG_CNT_BASE + 4, value);
     if (value != 0) env.error($sformatf("records high word reads 0x%08h before a low read", value));
     counts[0] = sre_tcpm_model_counter(`SRE_TCPM_CNT_RECORDS);

@@ -38,10 +38,10 @@ endtask
 // traffic_bulk
 // -----------------------------------------------------------------------------
 // One-way bulk transfers with an acknowledgment on every second segment,
-// enough of them to keep the record port busy in every cycle. The odd
+// enough of them to keep the record port busy in nearly every cycle. The odd
 // segments are never matched, fill the tracker with dead slots and are
-// displaced by later inserts, so both the samples and the collisions are
-// checked one by one against the traffic.
+// displaced by later inserts, so the samples are checked one by one against
+// the traffic and the collisions as a total against the counter.
 task automatic traffic_bulk(sre_tcpm_tb_env env, string name);
   sre_tcpm_traffic traffic;
   sre_tcpm_truth   truth;
