@@ -9,6 +9,7 @@ typedef struct {
   bit [511:0] evt;
   longint     accept;
   bit         empty_at_offer;
+  bit         flowing_at_offer;
 } sre_tcpm_tb_expected_t;
 
 // -----------------------------------------------------------------------------
@@ -68,6 +69,10 @@ class sre_tcpm_tb_scoreboard;
   sre_tcpm_tb_expected_t             pending               [       $];
   sre_tcpm_tb_expected_t             expected              [       $];
   int unsigned                       fill;
+  // The sink has been ready in every cycle since the FIFO was last empty, so
+  // every event offered meanwhile must leave exactly on time.
+  bit                                flowing;
+  longint                            flow_checks;
 
   // enable bit as the written CTRL values give it, for the cover points only
   bit                                enabled;
@@ -103,6 +108,7 @@ class sre_tcpm_tb_scoreboard;
     pending.delete();
     expected.delete();
     fill           = 0;
+    flowing        = 1'b0;
     records        = 0;
     tcp_records    = 0;
     events_offered = 0;
@@ -181,7 +187,7 @@ class sre_tcpm_tb_scoreboard;
     records++;
     total_records++;
     if (is_tcp_record(tdata)) tcp_records++;
-    if (has_event != 0) pending.push_back('{evt: evt, accept: now, empty_at_offer: 1'b0});
+    if (has_event != 0) pending.push_back('{evt: evt, accept: now, empty_at_offer: 1'b0, flowing_at_offer: 1'b0});
     if (now == init_cycles) strobes[COVER_RECORD_AT_INIT] = 1'b1;
     if (evt_vif.tvalid === 1'b1 && evt_vif.tready !== 1'b1) stalled_records++;
     last_record = now;
@@ -215,6 +221,7 @@ class sre_tcpm_tb_scoreboard;
 
     written = 1'b0;
     taken   = 1'b0;
+    flowing = (flowing || fill == 0) && evt_vif.tready === 1'b1;
 
     // offer of the record accepted eight cycles ago
     if (pending.size() != 0 && pending[0].accept + OFFER_DELAY < now)
@@ -229,7 +236,8 @@ class sre_tcpm_tb_scoreboard;
         total_drops++;
         strobes[COVER_DROP] = 1'b1;
       end else begin
-        offer.empty_at_offer = fill == 0;
+        offer.empty_at_offer   = fill == 0;
+        offer.flowing_at_offer = flowing;
         expected.push_back(offer);
         written = 1'b1;
       end
@@ -253,6 +261,18 @@ class sre_tcpm_tb_scoreboard;
         latency_checks++;
         strobes[COVER_LATENCY] = 1'b1;
       end
+    end
+
+    // one event per cycle while the sink stays ready
+    if (expected.size() != 0 && expected[0].flowing_at_offer && flowing &&
+        now == expected[0].accept + EVENT_LATENCY) begin
+      if (evt_vif.tvalid !== 1'b1)
+        env.error($sformatf(
+                  "event of the record of cycle %0d late in cycle %0d with the sink ready since its FIFO was empty",
+                  expected[0].accept,
+                  now
+                  ));
+      else flow_checks++;
     end
 
     // handshake
@@ -340,13 +360,14 @@ class sre_tcpm_tb_scoreboard;
 
   function string summary();
     return $sformatf(
-        "%0d records, %0d events (%0d samples, %0d retransmissions), %0d dropped, %0d latency checks, %0d records under a stalled event port, FIFO fill up to %0d, %0d resets, tready low in %0d of %0d cycles after initialization",
+        "%0d records, %0d events (%0d samples, %0d retransmissions), %0d dropped, %0d latency checks, %0d on time behind a ready sink, %0d records under a stalled event port, FIFO fill up to %0d, %0d resets, tready low in %0d of %0d cycles after initialization",
         total_records,
         total_events,
         total_samples,
         total_retransmissions,
         total_drops,
         latency_checks,
+        flow_checks,
         stalled_records,
         max_fill,
         resets,
