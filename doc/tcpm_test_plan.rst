@@ -42,7 +42,9 @@ leave on ``m_axis_evt`` in order and equal to the model bit for bit.
 
 No event may leave before cycle ``a + 11``. An event that found the FIFO empty
 at its offer must be valid in cycle ``a + 11`` whenever tready is high in that
-cycle. ``s_axis_rec_tready`` low in any cycle after initialization is an
+cycle. An event offered while the sink has been ready in every cycle since the
+FIFO was last empty must also be valid in cycle ``a + 11``, so a ready sink
+takes events at one per cycle. ``s_axis_rec_tready`` low in any cycle after initialization is an
 error.
 
 At the end of every test, and wherever a test checks counters on the way,
