@@ -118,6 +118,9 @@ include dv/unit/heavy/heavy.mk
 # TCP monitor designs, model, unit and top-level tests
 include dv/tcpm/tcpm.mk
 
+# equivalence proofs of surviving mutants
+include dv/mutants/equiv/equiv.mk
+
 # wall-clock limit of one simulation run in seconds
 TEST_TIMEOUT ?= 3600
 
@@ -280,7 +283,9 @@ MUTANT_UNITS := ingress hash heavy light query epoch export csr \
                 tcpm_ingress tcpm_hash tcpm_conn tcpm_track tcpm_event tcpm_csr
 MUTANT_WORK  ?= $(BUILD)/mutants
 
-mutants-ci:
+# A survivor proved equivalent is waived in dv/mutants/waivers.tsv, and its
+# proof runs with the mutants.
+mutants-ci: mutant-equiv
 	@test -f $(MUTANT_TABLE) || { echo "error: $(MUTANT_TABLE) is missing" >&2; exit 1; }
 	MUTANT_WORK=$(MUTANT_WORK) MUTANT_BUILD=$(BUILD) bash scripts/run_mutants.sh $(MUTANT_TABLE) $(MUTANT_UNITS)
 
