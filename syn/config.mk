@@ -33,16 +33,35 @@ sizes_sre_ingress  :=
 sizes_sre_query    :=
 
 # -----------------------------------------------------------------------------
+# Full sizes
+# -----------------------------------------------------------------------------
+# SYNTH_TOP names the block that synthesis takes whole when PNR_UNIT is empty.
+# The sketch runs at its RTL defaults and the TCP monitor at the sizes below,
+# which give 128 connection table tiles, 64 tiles per tracker bank and 8 event
+# FIFO tiles.
+SYNTH_TOP               ?= sre_top
+TCPM_CONN_ENTRIES       := 4096
+TCPM_TRACK_SLOTS        := 4096
+TCPM_EVT_DEPTH          := 128
+full_sizes_sre_tcpm_top := CONN_ENTRIES $(TCPM_CONN_ENTRIES) TRACK_SLOTS $(TCPM_TRACK_SLOTS) \
+                           EVT_DEPTH $(TCPM_EVT_DEPTH)
+
+# -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
-export DESIGN_NAME          = $(if $(PNR_UNIT),$(PNR_UNIT),sre_top)
-export DESIGN_NICKNAME      = sre
+# The TCP monitor has a file list, an include folder and a results folder of
+# its own.
+tcpm_design                 = $(filter sre_tcpm_%,$(DESIGN_NAME))
+
+export DESIGN_NAME          = $(or $(PNR_UNIT),$(SYNTH_TOP))
+export DESIGN_NICKNAME      = $(if $(tcpm_design),sre_tcpm,sre)
 export PLATFORM             = asap7
 
-export VERILOG_FILES        = $(addprefix $(ROOT_DIR)/,$(shell sed -n 's|^\([a-z][^ +]*\.v\)$$|\1|p' $(ROOT_DIR)/rtl/sre.f)) \
+file_list                   = $(ROOT_DIR)/rtl/$(if $(tcpm_design),sre_tcpm.f,sre.f)
+export VERILOG_FILES        = $(addprefix $(ROOT_DIR)/,$(shell sed -n 's|^\([a-z][^ +]*\.v\)$$|\1|p' $(file_list))) \
                               $(SYN_DIR)/fakeregfile_128x64_bb.v
-export VERILOG_INCLUDE_DIRS = $(ROOT_DIR)/rtl
-export VERILOG_TOP_PARAMS   = $(if $(PNR_UNIT),$(sizes_$(PNR_UNIT)))
+export VERILOG_INCLUDE_DIRS = $(ROOT_DIR)/rtl$(if $(tcpm_design), $(ROOT_DIR)/rtl/tcpm)
+export VERILOG_TOP_PARAMS   = $(if $(PNR_UNIT),$(sizes_$(PNR_UNIT)),$(full_sizes_$(SYNTH_TOP)))
 export SDC_FILE             = $(SYN_DIR)/constraints.sdc
 
 # The SDC times rst_n only in a layout run, where the reset tree is buffered

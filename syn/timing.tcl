@@ -1,7 +1,9 @@
 # =============================================================================
 # timing.tcl : slow-corner setup timing of the netlist per unit
 # =============================================================================
-# Reads SYNTH_LIBS, SYNTH_NETLIST, SYNTH_SDC and SYNTH_OUT from the environment.
+# Reads SYNTH_LIBS, SYNTH_NETLIST, SYNTH_SDC and SYNTH_OUT from the environment,
+# and SYNTH_TOP (sre_top unless set) and SYNTH_MACROS (the expected tile count)
+# where they are set.
 
 # -----------------------------------------------------------------------------
 # Report groups
@@ -24,6 +26,17 @@ set groups {
   light_tile_mux to      {^u_light/.*u_ram[^/]*/rd_data}
 }
 
+set tcpm_groups {
+  u_ingress      to      {^u_ingress[/.]}
+  u_hash         to      {^u_hash[/.]}
+  u_conn         to      {^u_conn[/.]}
+  u_track        to      {^u_track[/.]}
+  u_event        to      {^u_event[/.]}
+  u_csr          to      {^u_csr[/.]}
+  conn_tile_mux  to      {^u_conn/.*u_table[^/]*/rd_data}
+  track_tile_mux to      {^u_track/.*u_ram[^/]*/rd_data}
+}
+
 set worst_endpoints 20000
 set worst_buses     20
 
@@ -34,6 +47,29 @@ proc fail {message} {
 
 proc ns {value} {
   return [format "%.3f" $value]
+}
+
+# -----------------------------------------------------------------------------
+# Top
+# -----------------------------------------------------------------------------
+set top sre_top
+set title "Sunrise-ES synthesis timing summary"
+if {[info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne ""} {
+  set top $::env(SYNTH_TOP)
+}
+if {$top eq "sre_tcpm_top"} {
+  set groups $tcpm_groups
+  set title "Sunrise-ES TCP monitor synthesis timing summary"
+} elseif {$top ne "sre_top"} {
+  fail "no report groups for $top"
+}
+
+set macros_expected ""
+if {[info exists ::env(SYNTH_MACROS)]} {
+  set macros_expected $::env(SYNTH_MACROS)
+  if {![string is integer -strict $macros_expected]} {
+    fail "SYNTH_MACROS ($macros_expected) is not a tile count"
+  }
 }
 
 # -----------------------------------------------------------------------------
@@ -55,7 +91,7 @@ if {![file exists $::env(SYNTH_NETLIST)]} {
   fail "netlist $::env(SYNTH_NETLIST) not found"
 }
 read_verilog $::env(SYNTH_NETLIST)
-link_design sre_top
+link_design $top
 read_sdc $::env(SYNTH_SDC)
 
 # The libraries and the SDC are in ps, and every report below is in ns
@@ -224,12 +260,16 @@ foreach group [concat $group_names outputs] {
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-puts $summary "Sunrise-ES synthesis timing summary"
+puts $summary $title
 puts $summary ""
 puts $summary "Corner             ASAP7 RVT SS (WC), fakeregfile_128x64 single corner"
 puts $summary "Clock              clk [ns $period] ns, ideal, no wire load"
 puts $summary "Standard cells     $std_count ([format %.1f $std_area] um2, $flop_count flops)"
-puts $summary "Macros             $macro_count ([format %.1f $macro_area] um2)"
+if {$macros_expected eq ""} {
+  puts $summary "Macros             $macro_count ([format %.1f $macro_area] um2)"
+} else {
+  puts $summary "Macros             $macro_count ([format %.1f $macro_area] um2, $macros_expected expected)"
+}
 puts $summary "Cells              [expr {$std_count + $macro_count}] ([format %.1f [expr {$std_area + $macro_area}]] um2)"
 puts $summary "WNS                [ns $wns] ns"
 puts $summary "TNS                [ns $tns] ns"
@@ -257,4 +297,9 @@ foreach bus [lrange $buses 0 [expr {$worst_buses - 1}]] {
 
 close $summary
 puts "timing summary written to $summary_file"
+
+# The summary is kept for a wrong tile count, which still fails the run
+if {$macros_expected ne "" && $macro_count != $macros_expected} {
+  fail "netlist holds $macro_count macros, $macros_expected expected"
+}
 exit 0
