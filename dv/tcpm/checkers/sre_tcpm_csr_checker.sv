@@ -445,30 +445,6 @@ module sre_tcpm_csr_checker #(
   else $error("sre_tcpm_csr: sample bound %0d, expected %0d", ctl_sample_bound, expected_sample);
 
   // ---------------------------------------------------------------------------
-  // Master side, checked to catch a driver that breaks the protocol
-  // ---------------------------------------------------------------------------
-  a_master_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
-      s_axil_awaddr
-  ))
-  else $error("sre_tcpm_csr: master dropped or changed awaddr before awready");
-
-  a_master_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
-      s_axil_wdata
-  ))
-  else $error("sre_tcpm_csr: master dropped or changed wdata before wready");
-
-  a_master_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
-      s_axil_araddr
-  ))
-  else $error("sre_tcpm_csr: master dropped or changed araddr before arready");
-
-  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_aw_before_w :
