@@ -71,21 +71,26 @@ module sre_tcpm_track #(
   // ---------------------------------------------------------------------------
   // Initialization
   // ---------------------------------------------------------------------------
+  // init_index_reg is the word cleared in the current cycle. The KW registers
+  // of both banks load the next word one cycle ahead.
   reg  [SLOT_IDX_W-1:0] init_index_reg;
   reg                   init_done_reg;
-  wire                  init_write;
+  wire [SLOT_IDX_W-1:0] init_index_next;
+  wire                  init_write_next;
+
+  assign init_index_next = init_index_reg + 1'b1;
+  assign init_write_next = !init_done_reg && !(&init_index_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       init_index_reg <= {SLOT_IDX_W{1'b0}};
       init_done_reg  <= 1'b0;
     end else if (!init_done_reg) begin
-      init_index_reg <= init_index_reg + 1'b1;
+      init_index_reg <= init_index_next;
       init_done_reg  <= &init_index_reg;
     end
   end
 
-  assign init_write      = rst_n && !init_done_reg;
   assign track_init_done = init_done_reg;
 
   // ---------------------------------------------------------------------------
@@ -335,21 +340,30 @@ module sre_tcpm_track #(
       // -----------------------------------------------------------------------
       // KW and write window
       // -----------------------------------------------------------------------
+      // The init pass runs through the KW registers, so every RAM write pin is
+      // driven straight from a flop. The inserted word is masked during the
+      // pass because the KD fields behind it are not reset.
+      wire insert_word_here;
+
+      assign insert_word_here = insert_here && !init_write_next;
+
       always @(posedge clk) begin
         if (!rst_n) begin
-          kw_write_reg <= 1'b0;
+          kw_write_reg <= 1'b1;
+          kw_index_reg <= {SLOT_IDX_W{1'b0}};
+          kw_word_reg  <= {USED_W{1'b0}};
           w1_write_reg <= 1'b0;
           w2_write_reg <= 1'b0;
         end else begin
-          kw_write_reg <= write_next;
+          kw_write_reg <= init_write_next || write_next;
+          kw_index_reg <= init_write_next ? init_index_next : kd_index_reg;
+          kw_word_reg  <= insert_word_here ? insert_word : {USED_W{1'b0}};
           w1_write_reg <= kw_write_reg;
           w2_write_reg <= w1_write_reg;
         end
       end
 
       always @(posedge clk) begin
-        kw_index_reg <= kd_index_reg;
-        kw_word_reg  <= insert_here ? insert_word : {USED_W{1'b0}};
         w1_index_reg <= kw_index_reg;
         w1_word_reg  <= kw_word_reg[COMPARE_W-1:0];
         w2_word_reg  <= w1_word_reg;
@@ -360,9 +374,9 @@ module sre_tcpm_track #(
       // -----------------------------------------------------------------------
       assign rd_en   = kr_active_reg;
       assign rd_addr = kr_index_reg;
-      assign wr_en   = init_write || kw_write_reg;
-      assign wr_addr = init_write ? init_index_reg : kw_index_reg;
-      assign wr_data = init_write ? {SLOT_W{1'b0}} : {{(SLOT_W - USED_W) {1'b0}}, kw_word_reg};
+      assign wr_en   = kw_write_reg;
+      assign wr_addr = kw_index_reg;
+      assign wr_data = {{(SLOT_W - USED_W) {1'b0}}, kw_word_reg};
 
       sre_ram_1r1w #(
           .DEPTH(TRACK_SLOTS),
