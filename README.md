@@ -385,10 +385,10 @@ that reason, and the proof runs with the mutants in CI.
 
 `make synth-tcpm` takes `sre_tcpm_top` at its full size (4,096 entries,
 4,096 slots per bank, 128 events) through the same synthesis and slow-corner
-timing as `make synth`, with the same SDC. The monitor has 52,994 standard
-cells (8,286 um2, 10,021 flops) and 264 macros (72,650 um2: 128 tiles of the
+timing as `make synth`, with the same SDC. The monitor has 52,760 standard
+cells (8,271 um2, 10,022 flops) and 264 macros (72,650 um2: 128 tiles of the
 connection table, 64 per tracker bank and 8 of the event FIFO). The worst
-setup slack is +0.211 ns, and no path exceeds the 2.604 ns clock. The worst
+setup slack is +0.772 ns, and no path exceeds the 2.604 ns clock. The worst
 path of each unit is listed in the following table.
 
 | Unit | Arrival (ns) | Slack (ns) | Worst path |
@@ -396,16 +396,16 @@ path of each unit is listed in the following table.
 | Ingress | 0.821 | 1.764 | s_axis_rec_tvalid to the skid buffer |
 | Hash | 0.563 | 2.018 | H3 XOR tree to the slot index registers |
 | Connection table | 1.824 | 0.772 | write index through the initialization increment |
-| Segment tracker | 2.343 | 0.211 | initialization select to the write-address pins of 64 tiles, one unbuffered gate |
+| Segment tracker | 1.435 | 1.131 | connection tag from the hash unit into the tracker's read stage, one net of high fanout |
 | Event unit | 0.852 | 1.733 | m_axis_evt_tready to the FIFO read pointer |
-| CSR block | 0.753 | 1.832 | counter increment |
+| CSR block | 0.756 | 1.830 | counter increment |
 | Connection table tile mux | 0.411 | 2.184 | macro output through the 32:1 mux |
 | Tracker tile mux | 0.411 | 2.184 | macro output through the 32:1 mux |
 | Outputs | 0.346 | 1.738 | event FIFO to m_axis_evt_tdata |
 
 The connection decision loop, selection and serial compares only, arrives
-with 1.819 ns of slack. The run took about two minutes and is not part of
-CI.
+with 1.819 ns of slack. Every RAM write pin of both tables is driven from a
+flop. The run took about two minutes and is not part of CI.
 
 Formal proofs and layout of the monitor are not done yet.
 
