@@ -396,7 +396,7 @@ path of each unit is listed in the following table.
 | Ingress | 0.821 | 1.764 | s_axis_rec_tvalid to the skid buffer |
 | Hash | 0.563 | 2.018 | H3 XOR tree to the slot index registers |
 | Connection table | 1.824 | 0.772 | write index through the initialization increment |
-| Segment tracker | 1.435 | 1.131 | connection tag from the hash unit into the tracker's read stage, one net of high fanout |
+| Segment tracker | 1.435 | 1.131 | connection tag from the hash registers to the tracker's read stage, through one cell |
 | Event unit | 0.852 | 1.733 | m_axis_evt_tready to the FIFO read pointer |
 | CSR block | 0.756 | 1.830 | counter increment |
 | Connection table tile mux | 0.411 | 2.184 | macro output through the 32:1 mux |
