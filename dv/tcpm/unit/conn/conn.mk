@@ -15,8 +15,10 @@ TCPM_CONN_SOURCES := $(COMMON_SOURCES) \
                      $(sort dv/tcpm/model/sre_tcpm_model.c $(wildcard dv/tcpm/model/sre_tcpm_model*.c))
 TCPM_CONN_DEPS    := rtl/sre_tcpm_defs.vh \
                      dv/tcpm/model/sre_tcpm_model.h \
-                     dv/tcpm/model/sre_tcpm_model_dpi.svh
-TCPM_CONN_VFLAGS  := -Irtl/tcpm -Idv/tcpm/model -CFLAGS "-O2 -I$(abspath dv/tcpm/model)"
+                     dv/tcpm/model/sre_tcpm_model_dpi.svh \
+                     dv/tcpm/unit/common/sre_tcpm_unit_flows.svh
+TCPM_CONN_VFLAGS  := -Irtl/tcpm -Idv/tcpm/model -Idv/tcpm/unit/common \
+                     -CFLAGS "-O2 -I$(abspath dv/tcpm/model)"
 
 TESTS += tcpm_conn tcpm_conn_small
 
