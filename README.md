@@ -152,8 +152,11 @@ multiply driven net. `make formal` runs the SymbiYosys proofs of the sketch.
 `make mutants-ci` applies each mutant of `dv/mutants/mutants.tsv` to a copy of
 the tree and runs its test there. `.ci/run` installs what it needs, runs lint,
 elab, test, coverage, formal and the mutants, and prints the time of each
-stage. `make synth`, `make synth-tcpm`, `make pnr`, `make gate-x` and
-`make gate-test` run outside CI.
+stage. On a clean clone with an empty HOME it took 1,652 s with both
+blocks: lint 27 s, elab 15 s, test 524 s, coverage 2 s and the mutants
+1,084 s (60 mutants and the equivalence proof of M56), with the formal tasks
+(288 s) running beside the mutants. `make synth`, `make synth-tcpm`,
+`make pnr`, `make gate-x` and `make gate-test` run outside CI.
 
 ## Measured results of the sketch
 
@@ -362,7 +365,7 @@ following table.
 | Resets in loss recovery (review finding TM-6) | 119,766 | 40,971 | 2,690 | 3 resets, 36 segments resent after a reset timed as the specification states | `make test-tcpm-traffic_reset_recovery` |
 
 In the same `make coverage` run the monitor's RTL reached 100% of its line
-points (58 of 58) and of its branch points (180 of 180), against a threshold
+points (58 of 58) and of its branch points (178 of 178), against a threshold
 of 90% each, and all 21 cover points of the monitor's test plan and every
 cover property of its bound checkers were hit. Seven line points of the
 monitor are waived, the lines of three constant functions that build the H3
@@ -373,7 +376,10 @@ across the monitor's six units (15 in control logic, 15 in datapath logic).
 The hash unit's only control lines are its two size checks. The row drawn
 on one did not build, its replacement on the other did not build either, and
 both left the table for `dv/mutants/dropped.tsv`. The third draw came from
-the ingress. `make mutants-ci` killed 29 of the 30. The survivor, M56, moves
+the ingress. A later change of the tracker's write port removed the line of
+M49, which left the table the same way for M64, drawn on the same unit. `make
+mutants-ci` killed 29 of the 30, five of them on lines that moved since the
+draw. The survivor, M56, moves
 the reset value of the stage enables of the event unit's delay line. `make
 mutant-equiv` proves it equivalent at every output of the event unit with a
 SymbiYosys miter by k-induction, under the assumption that every result
@@ -478,10 +484,6 @@ stands, with its reason.
   table and tracker unit tests, and the AXI4-Lite master of the monitor's
   testbench delays its valids and response readies by at most three cycles.
 - The monitor's initialization clears one word of each table per cycle and
-  takes `max(CONN_ENTRIES, TRACK_SLOTS)` cycles (4,096 at the default size),
-  where the plan had all tiles cleared in parallel. The RAM wrapper has no
-  broadcast write, and adding one would change every RAM of the sketch.
-- CI (`.ci/run` on a clean clone with an empty HOME) took 1,980 s on a
-  machine shared with other jobs, against an aim of about half an hour. The
-  test stage took 782 s and the mutants 1,160 s, with the formal tasks
-  (574 s) running beside the mutants.
+  takes `max(CONN_ENTRIES, TRACK_SLOTS)` cycles (4,096 at the default size)
+  rather than clearing all tiles in parallel, because the RAM wrapper has no
+  broadcast write and adding one would change every RAM of the sketch.
