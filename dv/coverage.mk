@@ -75,8 +75,9 @@ coverage: | $(filter test test-%,$(MAKECMDGOALS))
 	  awk -v waivers="$(COV_WAIVERS)" -v points="$(COV_POINTS)" -v summary=$(COV_SUMMARY) \
 	    -v uncovered=$(COV_UNCOVERED) -v threshold=$(COV_THRESHOLD) \
 	    -v units="$(strip $(TESTS))" -v tops="$(strip $(TB_CI_TESTS))" \
-    -v monitor_tests="$(strip $(patsubst test-tcpm-%,%,$(TCPM_TEST_TARGETS)))" \
-	    -v skipped="$(strip $(filter $(TB_KNOWN_FAIL),$(TB_TESTS) $(TB_SMALL_TESTS)))" -v failures="$$failed" \
+	    -v monitor_tests="$(strip $(patsubst test-tcpm-%,%,$(TCPM_TEST_TARGETS)))" \
+	    -v skipped="$(strip $(filter $(TB_KNOWN_FAIL),$(TB_TESTS) $(TB_SMALL_TESTS)) \
+	      $(addprefix tcpm-,$(TCPM_KNOWN_FAIL)))" -v failures="$$failed" \
 	    "$$COV_SUMMARY_AWK" $(COV_MERGED) || status=$$?; \
 	  cat $(COV_SUMMARY); \
 	  exit $$status
@@ -128,7 +129,7 @@ function read_waivers(    entry, number, place, rest, text, why, file, line, fou
     rest = trim(substr(entry, length(place) + 1))
     if (place == "cover") {
       if (split(rest, field, /[ \t]+/) < 3 || field[1] !~ /^dv\/(tcpm\/)?checkers\/.+\.sv$$/) {
-        complain(sprintf("%s line %d needs cover dv/checkers/<file> <name> <reason>", waivers, number))
+        complain(sprintf("%s line %d needs cover dv/[tcpm/]checkers/<file> <name> <reason>", waivers, number))
         continue
       }
       why = trim(substr(rest, length(field[1]) + 1))
