@@ -86,6 +86,16 @@
 `define SRE_HEAVY_AREA_BYTES(tables, depth) ((tables) * (depth) * 32)
 `define SRE_LIGHT_AREA_BYTES(counters)      (`SRE_LIGHT_ROWS * (counters))
 
+// supported sizes, as listed in the specification
+`define SRE_TABLES_SUPPORTED(tables)        (((tables) == 2) || ((tables) == 4))
+`define SRE_DEPTH_SUPPORTED(depth) \
+    (((depth) >= 4) && ((depth) <= 2048) && (((depth) & ((depth) - 1)) == 0))
+`define SRE_COUNTERS_SUPPORTED(counters) \
+    (((counters) >= 64) && ((counters) <= 65536) && (((counters) & ((counters) - 1)) == 0))
+`define SRE_SIZES_SUPPORTED(tables, depth, counters) \
+    (`SRE_TABLES_SUPPORTED(tables) && `SRE_DEPTH_SUPPORTED(depth) && \
+     `SRE_COUNTERS_SUPPORTED(counters) && ((counters) >= 8 * (depth)))
+
 // -----------------------------------------------------------------------------
 // Heavy bucket word
 // -----------------------------------------------------------------------------

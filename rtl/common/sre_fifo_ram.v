@@ -145,6 +145,7 @@ module sre_fifo_ram #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (issue),
       .rd_addr(read_ptr_reg),
       .rd_data(ram_data),

@@ -13,6 +13,7 @@ module sre_ram_1r1w #(
     parameter ADDR_W = $clog2(DEPTH)
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
     output wire [ WIDTH-1:0] rd_data,
@@ -93,8 +94,13 @@ module sre_ram_1r1w #(
       end
 
       always @(posedge clk) begin
-        read_select_reg <= read_row_hit;
-        read_valid_reg  <= rd_en;
+        if (!rst_n) begin
+          read_select_reg <= {TILE_ROWS{1'b0}};
+          read_valid_reg  <= 1'b0;
+        end else begin
+          read_select_reg <= read_row_hit;
+          read_valid_reg  <= rd_en;
+        end
       end
 
       // -----------------------------------------------------------------------
@@ -168,7 +174,14 @@ module sre_ram_1r1w #(
       end
 
       always @(posedge clk) begin
-        read_valid_reg <= rd_en;
+        if (!rst_n) begin
+          read_valid_reg <= 1'b0;
+        end else begin
+          read_valid_reg <= rd_en;
+        end
+      end
+
+      always @(posedge clk) begin
         if (rd_en) begin
           read_word_reg <= mem_reg[rd_addr];
         end

@@ -127,6 +127,7 @@ module sre_heavy_store #(
             .WIDTH(BUCKET_W)
         ) u_ram (
             .clk    (clk),
+            .rst_n  (rst_n),
             .rd_en  (ram_rd_en),
             .rd_addr(ram_rd_addr),
             .rd_data(bank_rd_data[bank*SET_W+table_index*BUCKET_W+:BUCKET_W]),

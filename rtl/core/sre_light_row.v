@@ -250,6 +250,7 @@ module sre_light_row #(
           .WIDTH(WORD_W)
       ) u_ram (
           .clk    (clk),
+          .rst_n  (rst_n),
           .rd_en  (rd_en),
           .rd_addr(rd_addr),
           .rd_data(ram_rd_data[bank]),

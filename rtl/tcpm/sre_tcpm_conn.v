@@ -155,6 +155,7 @@ module sre_tcpm_conn #(
       .WIDTH(ENTRY_W)
   ) u_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (hs_active),
       .rd_addr(hs_conn_index),
       .rd_data(table_rd_data),

@@ -383,6 +383,7 @@ module sre_tcpm_track #(
           .WIDTH(SLOT_W)
       ) u_ram (
           .clk    (clk),
+          .rst_n  (rst_n),
           .rd_en  (rd_en),
           .rd_addr(rd_addr),
           .rd_data(rd_data),

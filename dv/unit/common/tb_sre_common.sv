@@ -100,6 +100,7 @@ module tb_sre_common;
       .SEED (21)
   ) u_ram_flops (
       .clk          (clk),
+      .rst_n        (rst_n),
       .done         (ram_done[0]),
       .reads_checked(reads_checked[0]),
       .rows_missed  (rows_missed[0]),
@@ -112,6 +113,7 @@ module tb_sre_common;
       .SEED (22)
   ) u_ram_256x100 (
       .clk          (clk),
+      .rst_n        (rst_n),
       .done         (ram_done[1]),
       .reads_checked(reads_checked[1]),
       .rows_missed  (rows_missed[1]),
@@ -124,6 +126,7 @@ module tb_sre_common;
       .SEED (23)
   ) u_ram_light (
       .clk          (clk),
+      .rst_n        (rst_n),
       .done         (ram_done[2]),
       .reads_checked(reads_checked[2]),
       .rows_missed  (rows_missed[2]),
@@ -136,6 +139,7 @@ module tb_sre_common;
       .SEED (24)
   ) u_ram_heavy (
       .clk          (clk),
+      .rst_n        (rst_n),
       .done         (ram_done[3]),
       .reads_checked(reads_checked[3]),
       .rows_missed  (rows_missed[3]),
@@ -149,6 +153,7 @@ module tb_sre_common;
       .SEED (25)
   ) u_ram_heavy_short (
       .clk          (clk),
+      .rst_n        (rst_n),
       .done         (ram_done[4]),
       .reads_checked(reads_checked[4]),
       .rows_missed  (rows_missed[4]),
