@@ -177,6 +177,7 @@ include dv/model/model.mk
 include dv/tb/tb.mk
 include dv/formal/formal.mk
 include syn/synth.mk
+include syn/size_check.mk
 # layout and netlist simulation, release steps outside CI
 include syn/pnr.mk
 include dv/gate/gate.mk

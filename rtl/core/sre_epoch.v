@@ -94,6 +94,22 @@ module sre_epoch #(
   localparam BYTES_W = `SRE_BYTES_W;
 
   // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  // An unsupported size instantiates a module that does not exist, so that
+  // simulation, lint and synthesis all stop at elaboration.
+  localparam DEPTH_SUPPORTED = `SRE_DEPTH_SUPPORTED(HEAVY_DEPTH);
+  localparam COUNTERS_SUPPORTED = `SRE_COUNTERS_SUPPORTED(LIGHT_COUNTERS);
+  localparam SIZE_SUPPORTED = DEPTH_SUPPORTED && COUNTERS_SUPPORTED &&
+      (LIGHT_COUNTERS >= 8 * HEAVY_DEPTH);
+
+  generate
+    if (!SIZE_SUPPORTED) begin : g_unsupported_size
+      sre_epoch_size_not_supported u_size_error ();
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   // initialization clear

@@ -157,6 +157,19 @@ module sre_export #(
   );
 
   // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  // An unsupported size instantiates a module that does not exist, so that
+  // simulation, lint and synthesis all stop at elaboration.
+  localparam SIZE_SUPPORTED = `SRE_SIZES_SUPPORTED(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+
+  generate
+    if (!SIZE_SUPPORTED) begin : g_unsupported_size
+      sre_export_size_not_supported u_size_error ();
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // States
   // ---------------------------------------------------------------------------
   localparam STATE_W = 3;

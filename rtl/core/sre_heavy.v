@@ -63,6 +63,19 @@ module sre_heavy #(
   localparam LIDX_W = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
 
   // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  // An unsupported size instantiates a module that does not exist, so that
+  // simulation, lint and synthesis all stop at elaboration.
+  localparam SIZE_SUPPORTED = `SRE_SIZES_SUPPORTED(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+
+  generate
+    if (!SIZE_SUPPORTED) begin : g_unsupported_size
+      sre_heavy_size_not_supported u_size_error ();
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // HM registers
   // ---------------------------------------------------------------------------
   reg                hm_valid_reg;

@@ -62,6 +62,19 @@ module sre_light #(
   localparam PACKET_W = 8;
 
   // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  // An unsupported size instantiates a module that does not exist, so that
+  // simulation, lint and synthesis all stop at elaboration.
+  localparam SIZE_SUPPORTED = `SRE_COUNTERS_SUPPORTED(LIGHT_COUNTERS);
+
+  generate
+    if (!SIZE_SUPPORTED) begin : g_unsupported_size
+      sre_light_size_not_supported u_size_error ();
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // LR: operation decode
   // ---------------------------------------------------------------------------
   // A zero-unit update neither reads nor writes, because it changes nothing.
