@@ -87,8 +87,24 @@ def layout_check(work):
     return corners, [int(value) for value in nets], cells, die, reset
 
 
+def port_latency(work):
+    path = work / "results" / PLATFORM_PATH / "6_final.sdc"
+    text = read(path)
+    # the port clock is the one created without a source
+    names = match_lines(text, r"^create_clock -name (\S+) -period \S+\s*$", path,
+                        "virtual clock")
+    if len(names) != 1:
+        raise ReportError(f"{path} has {len(names)} virtual clocks where one is expected")
+    values = re.findall(rf"^set_clock_latency\s+(?:-\w+\s+)*(-?\d+(?:\.\d+)?)\s+"
+                        rf"\[get_clocks \{{{re.escape(names[0])}\}}\]\s*$", text, re.MULTILINE)
+    if not values:
+        raise ReportError(f"{path} has no latency on the virtual clock {names[0]}")
+    return names[0], sorted({float(value) for value in values})
+
+
 def final_report(work, reset_ready):
     read(work / "logs" / PLATFORM_PATH / "6_report.log")
+    latency_clock, latencies = port_latency(work)
     drc = route_drc(work)
     corners, (signal_nets, routed_nets), cells, die, reset = layout_check(work)
 
@@ -111,6 +127,8 @@ def final_report(work, reset_ready):
             failures.append(f"hold slack {hold_ws:.3f} ns at {corner}")
 
     print(f"Unit               {work.name}")
+    print(f"Port clock latency {' / '.join(f'{value:.1f}' for value in latencies)} ps "
+          f"({latency_clock})")
     print(f"Routed nets        {routed_nets} of {signal_nets}")
     print(f"DRC violations     {drc}")
     print("Corner             setup WNS  setup TNS   hold WNS   hold TNS (ns)")

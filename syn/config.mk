@@ -67,6 +67,10 @@ export SDC_FILE             = $(SYN_DIR)/constraints.sdc
 # The SDC times rst_n only in a layout run, where the reset tree is buffered
 export SRE_RESET_TIMED      = $(if $(PNR_UNIT),1,0)
 
+# make pnr-insertion sets this to 1 for the clock tree run that measures the
+# port clock latency of a unit, which the SDC cannot have yet
+export SRE_INSERTION_RUN    = 0
+
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
@@ -89,26 +93,10 @@ export ADDER_MAP_FILE       =
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-# The hash and CSR units carry the hash matrix across their ports (6,144 pins
-# at the reduced sizes), which needs a die edge longer than their cells do.
-utilization_sre_hash       := 20
-utilization_sre_csr        := 20
-export CORE_UTILIZATION     = $(or $(utilization_$(PNR_UNIT)),40)
+export CORE_UTILIZATION     = 40
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.60
-
-# -----------------------------------------------------------------------------
-# Clock tree
-# -----------------------------------------------------------------------------
-# The hash unit loads the matrix columns and the export unit the RAM read data
-# and the hand-over fields from their ports straight into flops. Hold repair
-# after CTS needs more buffers there than the flow allows by default, so these
-# units repair in a step of their own with a larger buffer budget.
-CTS_REPAIR_UNITS            := sre_hash sre_export
-cts_repair                   = $(filter $(PNR_UNIT),$(CTS_REPAIR_UNITS))
-export SKIP_CTS_REPAIR_TIMING = $(if $(cts_repair),1,0)
-export POST_CTS_TCL          = $(if $(cts_repair),$(SYN_DIR)/cts_repair.tcl)
 
 # -----------------------------------------------------------------------------
 # Corners

@@ -16,22 +16,71 @@ set driving_cell    BUFx2_ASAP7_75t_R
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # -----------------------------------------------------------------------------
+# Port clock
+# -----------------------------------------------------------------------------
+# A unit laid out alone stands in for its neighbours at its ports, and a
+# neighbouring source or sink sits as deep in the same balanced tree as the
+# unit's own register leaves. The port delays are therefore referenced to a
+# virtual clock whose latency is the clock insertion delay measured at those
+# leaves. It applies to inputs and outputs alike, so the outputs take the hold
+# requirement that the inputs lose.
+#
+# The flow reads this file once for WC and BC, and set_clock_latency takes an
+# early and a late value but no corner. Each figure is therefore the least
+# leaf insertion delay at BC, rounded down, for both corners. A WC figure would
+# launch the inputs at BC later than any real source could and hide real hold
+# violations there, while the BC figure only adds pessimism at WC.
+#
+# Before CTS the real clock is ideal at zero latency, so until then input paths
+# look tighter and output paths looser by the latency.
+#
+# Latency of each unit in ps, with the run it was measured from
+set unit_latencies {
+  sre_ingress   70  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_query     72  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_epoch     73  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_light    127  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_heavy    219  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_export   265  "clock tree run at the layout sizes, CTS repair skipped"
+}
+
+# A whole block faces logic outside it, whose tree is not known here, so its
+# ports keep the ideal timing of synthesis. A clock tree run that measures a
+# figure has none yet, and its tree does not depend on the port delays.
+set whole_blocks {sre_top sre_tcpm_top}
+set design [current_design]
+set insertion_run [expr {[info exists ::env(SRE_INSERTION_RUN)] && $::env(SRE_INSERTION_RUN) eq "1"}]
+
+set port_latency ""
+if {$design in $whole_blocks || $insertion_run} {
+  set port_latency 0
+}
+foreach {unit latency run} $unit_latencies {
+  if {$port_latency eq "" && $unit eq $design} {
+    set port_latency $latency
+  }
+}
+if {$port_latency eq ""} {
+  error "constraints.sdc: no port clock latency for $design, measure it with make pnr-insertion UNIT=$design"
+}
+
+create_clock -name clk_port -period $clk_period
+set_clock_latency $port_latency [get_clocks clk_port]
+
+# -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
 # The same budget holds at the block ports and at the ports of a unit laid
-# out alone, where a neighbouring unit stands in for the outside. The minimum
-# input delay is the 50 ps hold margin of the source plus 100 ps, the least
-# clock insertion delay of a source flop on the same clock tree. Where the
-# capturing flops sit deeper in the tree than that, layout adds hold buffers.
+# out alone, counted from the edge of the port clock.
 set data_inputs [all_inputs -no_clocks]
 
 set_driving_cell -lib_cell $driving_cell $data_inputs
 set_load $port_load [all_outputs]
 
-set_input_delay  -clock clk -max $input_max  $data_inputs
-set_input_delay  -clock clk -min $input_min  $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay  -clock clk_port -max $input_max  $data_inputs
+set_input_delay  -clock clk_port -min $input_min  $data_inputs
+set_output_delay -clock clk_port -max $output_max [all_outputs]
+set_output_delay -clock clk_port -min $output_min [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Reset

@@ -41,9 +41,10 @@ pnr_tiles            = $(or $(pnr_tiles_$(1)),0)
 # units that pass rst_n through one gate to a ready port
 PNR_RESET_READY := sre_ingress sre_csr sre_top
 
-pnr_flow       = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                 DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(PNR_BUILD)/$(1) \
+pnr_flow_in    = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(2) \
                  PNR_UNIT=$(1) NUM_CORES=$(PNR_THREADS)
+pnr_flow       = $(call pnr_flow_in,$(1),$(PNR_BUILD)/$(1))
 
 # -----------------------------------------------------------------------------
 # One unit
@@ -72,9 +73,9 @@ endef
 # -----------------------------------------------------------------------------
 # pnr
 # -----------------------------------------------------------------------------
-.PHONY: pnr
+.PHONY: pnr pnr-tools pnr-insertion
 
-pnr:
+pnr-tools:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "error: FLOW_HOME does not hold OpenROAD-flow-scripts" >&2; exit 1; }
 	@for tool in yosys openroad python3; do \
@@ -83,6 +84,8 @@ pnr:
 	done
 	@test -z "$(UNIT)" || echo " $(PNR_UNITS) " | grep -q " $(UNIT) " \
 	  || { echo "error: $(UNIT) is not one of $(PNR_UNITS)" >&2; exit 1; }
+
+pnr: pnr-tools
 	@mkdir -p $(PNR_BUILD)
 	@rm -f $(PNR_BUILD)/failed.txt
 	$(foreach unit,$(or $(UNIT),$(PNR_UNITS)),$(call pnr_unit,$(unit)))
@@ -90,3 +93,33 @@ pnr:
 	  echo "error: layout failed on $$(tr '\n' ' ' < $(PNR_BUILD)/failed.txt)" >&2; exit 1; \
 	fi
 	@echo "pnr: passed $(or $(UNIT),$(PNR_UNITS))"
+
+# -----------------------------------------------------------------------------
+# pnr-insertion
+# -----------------------------------------------------------------------------
+# The unit goes through CTS without the timing repair after it, as the runs
+# behind the latency table of the SDC did, and clock_insertion.tcl prints the
+# least, median and greatest insertion delay of its register leaves (ps) at
+# each corner.
+PNR_INSERTION_DIR := $(abspath $(BUILD))/pnr_insertion/$(UNIT)
+PNR_CORNERS       := WC BC
+insertion_line     = ^clock_insertion $(UNIT) $(1) leaves [0-9][0-9]* least [0-9.][0-9.]* \
+                     median [0-9.][0-9.]* greatest [0-9.][0-9.]*$$
+
+pnr-insertion: pnr-tools
+	@test -n "$(UNIT)" || { echo "error: pnr-insertion needs UNIT=<unit>" >&2; exit 1; }
+	@rm -rf $(PNR_INSERTION_DIR)
+	@mkdir -p $(PNR_INSERTION_DIR)
+	@echo "pnr-insertion: $(UNIT)"
+	@$(call pnr_flow_in,$(UNIT),$(PNR_INSERTION_DIR)) SRE_INSERTION_RUN=1 \
+	  SKIP_CTS_REPAIR_TIMING=1 cts > $(PNR_INSERTION_DIR)/flow.log 2>&1 \
+	  || { tail -20 $(PNR_INSERTION_DIR)/flow.log >&2; exit 1; }
+	@$(call pnr_flow_in,$(UNIT),$(PNR_INSERTION_DIR)) \
+	  RUN_SCRIPT=$(CURDIR)/syn/clock_insertion.tcl run > $(PNR_INSERTION_DIR)/insertion.log 2>&1 \
+	  || { tail -20 $(PNR_INSERTION_DIR)/insertion.log >&2; exit 1; }
+	@for corner in $(PNR_CORNERS); do \
+	  test "$$(grep -c "$(call insertion_line,$$corner)" $(PNR_INSERTION_DIR)/insertion.log)" -eq 1 \
+	    || { echo "error: no clock insertion line for $$corner in $(PNR_INSERTION_DIR)/insertion.log" >&2; \
+	         exit 1; }; \
+	done
+	@grep '^clock_insertion ' $(PNR_INSERTION_DIR)/insertion.log
