@@ -168,6 +168,19 @@ axil_ring_reset_read            RING_COUNT and SLOT_STRIDE writes with export di
                                 PRODUCER at 1 and CONSUMER at 2 or more, and a read of either
                                 index carried out in the write's cycle (old index) and 1 to 3
                                 cycles after it (zero), then an export into slot 0
+matrix_all_words                Every matrix word reads zero after reset, takes a distinct value
+                                in a seeded order, some twice, and reads back bit for bit after
+                                each write pass and each commit. Reads 0 to 3 cycles after a
+                                write and right after its response, SLVERR on the 16 words past
+                                the last, and random IPv6 /64 keys hashed through armed and
+                                unarmed commits of two whole sets
+matrix_commit_race              A matrix word due from 4 cycles before to 22 after a timer commit,
+                                alone or behind an arm write carried out in the commit cycle. Due
+                                2 or more cycles before, it leaves the commit unarmed, due in the
+                                cycle before or in the commit cycle it is held to the cycle after,
+                                and later it clears the arm bit. A read in the carry-out cycle
+                                returns the old value. Every epoch is exported with all
+                                sub-tables filled
 accuracy_s08                    Zipf trace of skew 0.8
 accuracy_s10                    Zipf trace of skew 1.0
 accuracy_s12                    Zipf trace of skew 1.2

@@ -28,6 +28,7 @@ package sre_tb_pkg;
   `include "sre_tb_tests_ring.svh"
   `include "sre_tb_tests_gaps.svh"
   `include "sre_tb_tests_soak.svh"
+  `include "sre_tb_tests_matrix.svh"
 
 endpackage
 

@@ -183,6 +183,7 @@ module tb_top #(
     sre_tb_tests_ring     ring;
     sre_tb_tests_gaps     gaps;
     sre_tb_tests_soak     soak;
+    sre_tb_tests_matrix   matrix;
 
     ctl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "+TEST=<name> is required");
@@ -204,7 +205,8 @@ module tb_top #(
     ring     = new(env, seed);
     gaps     = new(env, seed);
     soak     = new(env, seed);
-    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring, gaps, soak};
+    matrix   = new(env, seed);
+    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring, gaps, soak, matrix};
     tests    = null;
     body = small_body(name);
     if (body != name && env.default_size())
