@@ -34,6 +34,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Before CTS the real clock is ideal at zero latency, so until then input paths
 # look tighter and output paths looser by the latency.
 #
+# The latency is given as source latency, because clock tree synthesis marks
+# every clock propagated, the virtual one too, and a propagated clock drops
+# its ideal network latency but keeps its source latency.
+#
 # Latency of each unit in ps, with the run it was measured from
 set unit_latencies {
   sre_ingress   70  "clock tree run at the layout sizes, CTS repair skipped"
@@ -42,6 +46,8 @@ set unit_latencies {
   sre_light    127  "clock tree run at the layout sizes, CTS repair skipped"
   sre_heavy    219  "clock tree run at the layout sizes, CTS repair skipped"
   sre_export   265  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_hash     231  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_csr       82  "clock tree run at the layout sizes, CTS repair skipped"
 }
 
 # A whole block faces logic outside it, whose tree is not known here, so its
@@ -65,7 +71,7 @@ if {$port_latency eq ""} {
 }
 
 create_clock -name clk_port -period $clk_period
-set_clock_latency $port_latency [get_clocks clk_port]
+set_clock_latency -source $port_latency [get_clocks clk_port]
 
 # -----------------------------------------------------------------------------
 # Ports
