@@ -79,8 +79,10 @@ ingress_SOURCES := rtl/core/sre_ingress.v \
 epoch_TOP     := tb_sre_epoch
 epoch_SOURCES := rtl/core/sre_epoch.v \
                  rtl/core/sre_csr.v \
+                 rtl/core/sre_hash.v \
                  dv/checkers/sre_epoch_checker.sv \
                  dv/checkers/sre_csr_checker.sv \
+                 dv/checkers/sre_hash_checker.sv \
                  dv/unit/epoch/tb_sre_epoch.sv
 # the harness compares every value through one 64-bit check task
 epoch_VFLAGS  := -Wno-WIDTHEXPAND

@@ -19,7 +19,8 @@ Module           Function
 ===============  ================================================================
 sre_ingress      Record skid buffer, merge queue of raw beats, query slot limiter
                  and credits, bank stamp, key extraction, filter and increments
-sre_hash         Six H3 indices in one stage, active matrices
+sre_hash         Six H3 indices in one stage, shadow and active matrices,
+                 matrix register port
 sre_heavy        Four sub-tables per bank, write window forwarding, decision,
                  light operation, heavy half of a query, maintenance port
 sre_light        Two rows per bank, word forwarding, saturating add, tallies,
@@ -29,8 +30,8 @@ sre_epoch        Bank state, timer and command swaps, deferral, drain,
                  initialization clear, per-bank configuration and totals
 sre_export       Sweep of the handed-over bank, clear behind the sweep, zero
                  counts, AXI4 write master, ring, interrupt events
-sre_csr          AXI4-Lite slave, shadow configuration, control, status,
-                 counters, interrupt
+sre_csr          AXI4-Lite slave, shadow modes and epoch length, matrix access
+                 decode, control, status, counters, interrupt
 ===============  ================================================================
 
 The ingress merge queue has registered readies on both ports and holds a
@@ -202,3 +203,47 @@ Each unit reports its events to the CSR block and the epoch manager as pulses:
 ``stat_heavy_bank`` from the heavy part, ``stat_light_sat`` from the light
 part, ``stat_deferred`` from the epoch manager, and ``stat_exported``,
 ``stat_dropped`` and ``stat_export_error`` from the export unit.
+
+3.7 Matrix Port
+---------------
+
+The hash unit holds both copies of the H3 matrices, shadow and active, as 32-bit
+words (304 at the default size, four per column). The CSR block decodes the
+matrix addresses, applies the arm rules and the commit hold-off, and passes
+each matrix access to the hash unit over the register port listed in the
+following table. The first four signals leave CSR flops and the read-back word
+leaves a hash unit flop, so no combinational path crosses between the two
+units, and no port of either carries a whole matrix.
+
+=====================  =====  =================================================
+Signal                 Width  Description
+=====================  =====  =================================================
+matrix_write           1      Write the shadow word at ``matrix_write_index``
+matrix_write_index     9      Word index of the write
+matrix_write_data      32     Word written
+matrix_read_index      9      Word index of the read
+matrix_read_data       32     Read-back word, registered in the hash unit
+=====================  =====  =================================================
+
+The index width (SRE_MATRIX_INDEX_W) is the same at every size. Writes and
+reads have an index each, because the AXI4-Lite slave can carry out one of
+each in the same cycle.
+
+A matrix write carried out in cycle ``w`` is on the port in ``w + 1`` and held
+by the shadow word from ``w + 2``. The read index is taken from ARADDR at the
+address handshake, so it is on the port in the cycle ``r`` in which the read is
+carried out. The hash unit registers the word at the end of ``r``, and the CSR
+block returns it with RVALID in ``r + 2``, one cycle later than other
+registers.
+A write on the port in ``r`` to the word being read is forwarded into the
+read-back word. A read therefore returns every write carried out before its
+own cycle, and a write carried out in the same cycle is ordered after it. The
+hash unit reads every cycle, and the CSR block takes the read-back word only
+for a matrix read.
+
+For a commit in cycle ``c`` the hash unit copies the shadow set into the active
+set at the end of ``c`` (``matrix_load``). The last matrix write that the load
+sees is carried out in ``c - 2`` and lands at the end of ``c - 1``. Writes due in
+``c - 1`` and ``c`` are held by ``config_hold`` and carried out from ``c + 1`` on,
+so no write is on the port in the load cycle and the first one after it lands
+at the end of ``c + 2``.

@@ -691,10 +691,11 @@ cycle after the later of their handshakes  (the register holds the new value fro
                                            A shadow write waits while a commit is
                                            decided and loaded (section 9.3).
 AR handshake                               The register is read in cycle ``t + 1``, and
-                                           RVALID rises in ``t + 2``, except for a
-                                           CLOSED register after a commit (above).
-                                           ARREADY is low from ``t + 1`` until the cycle
-                                           after the R handshake.
+                                           RVALID rises in ``t + 2``, or in ``t + 3``
+                                           for a matrix word, except for a CLOSED
+                                           register after a commit (above). ARREADY is
+                                           low from ``t + 1`` until the cycle after the
+                                           R handshake.
 First cycle with ``rst_n`` high            AWREADY, WREADY and ARREADY are low. They are
                                            high from the second cycle.
 =========================================  ==============================================

@@ -72,6 +72,10 @@
 `define SRE_LIGHT_ROWS          2
 `define SRE_LIGHT_PER_WORD      8
 
+// matrix word index between the CSR block and the hash unit, wide enough for
+// the 304 words of the default size at every size
+`define SRE_MATRIX_INDEX_W      9
+
 `define SRE_HEAVY_IDX_W(depth)              $clog2(depth)
 `define SRE_LIGHT_IDX_W(counters)           $clog2(counters)
 `define SRE_LIGHT_DEPTH(counters)           ((counters) / `SRE_LIGHT_PER_WORD)

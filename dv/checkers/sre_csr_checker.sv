@@ -6,57 +6,61 @@
 module sre_csr_checker #(
     parameter int HEAVY_TABLES   = `SRE_HEAVY_TABLES,
     parameter int HEAVY_DEPTH    = `SRE_HEAVY_DEPTH,
-    parameter int LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS,
-    parameter int MATRIX_W       = `SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS)
+    parameter int LIGHT_COUNTERS = `SRE_LIGHT_COUNTERS
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic [`SRE_CSR_ADDR_W-1:0] s_axil_awaddr,
-    input logic                       s_axil_awvalid,
-    input logic                       s_axil_awready,
-    input logic [               31:0] s_axil_wdata,
-    input logic                       s_axil_wvalid,
-    input logic                       s_axil_wready,
-    input logic [                1:0] s_axil_bresp,
-    input logic                       s_axil_bvalid,
-    input logic                       s_axil_bready,
-    input logic [`SRE_CSR_ADDR_W-1:0] s_axil_araddr,
-    input logic                       s_axil_arvalid,
-    input logic                       s_axil_arready,
-    input logic [               31:0] s_axil_rdata,
-    input logic [                1:0] s_axil_rresp,
-    input logic                       s_axil_rvalid,
-    input logic                       s_axil_rready,
-    input logic                       swap_cmd,
-    input logic                       armed,
-    input logic [`SRE_KEY_MODE_W-1:0] shadow_key_mode,
-    input logic                       shadow_count_mode,
-    input logic [  `SRE_LAMBDA_W-1:0] shadow_lambda_log2,
-    input logic [               31:0] shadow_epoch_length,
-    input logic [       MATRIX_W-1:0] shadow_matrix,
-    input logic                       config_hold,
-    input logic                       commit,
-    input logic                       arm_clear,
-    input logic                       export_enable,
-    input logic [`SRE_AXI_ADDR_W-1:0] slot_base,
-    input logic [               31:0] slot_stride,
-    input logic [`SRE_RING_IDX_W-1:0] ring_count,
-    input logic [`SRE_AXI_ADDR_W-1:0] comp_base,
-    input logic [`SRE_RING_IDX_W-1:0] consumer_index,
-    input logic                       ring_reset,
-    input logic                       export_busy,
-    input logic                       ev_export_done,
-    input logic                       ev_data_error,
-    input logic                       ev_comp_error,
-    input logic [     `SRE_IRQ_W-1:0] irq_status,
-    input logic [     `SRE_IRQ_W-1:0] irq_enable,
-    input logic                       irq
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [    `SRE_CSR_ADDR_W-1:0] s_axil_awaddr,
+    input logic                           s_axil_awvalid,
+    input logic                           s_axil_awready,
+    input logic [                   31:0] s_axil_wdata,
+    input logic                           s_axil_wvalid,
+    input logic                           s_axil_wready,
+    input logic [                    1:0] s_axil_bresp,
+    input logic                           s_axil_bvalid,
+    input logic                           s_axil_bready,
+    input logic [    `SRE_CSR_ADDR_W-1:0] s_axil_araddr,
+    input logic                           s_axil_arvalid,
+    input logic                           s_axil_arready,
+    input logic [                   31:0] s_axil_rdata,
+    input logic [                    1:0] s_axil_rresp,
+    input logic                           s_axil_rvalid,
+    input logic                           s_axil_rready,
+    input logic                           swap_cmd,
+    input logic                           armed,
+    input logic [    `SRE_KEY_MODE_W-1:0] shadow_key_mode,
+    input logic                           shadow_count_mode,
+    input logic [      `SRE_LAMBDA_W-1:0] shadow_lambda_log2,
+    input logic [                   31:0] shadow_epoch_length,
+    input logic                           matrix_write,
+    input logic [`SRE_MATRIX_INDEX_W-1:0] matrix_write_index,
+    input logic [                   31:0] matrix_write_data,
+    input logic [`SRE_MATRIX_INDEX_W-1:0] matrix_read_index,
+    input logic [                   31:0] matrix_read_data,
+    input logic                           config_hold,
+    input logic                           commit,
+    input logic                           arm_clear,
+    input logic                           export_enable,
+    input logic [    `SRE_AXI_ADDR_W-1:0] slot_base,
+    input logic [                   31:0] slot_stride,
+    input logic [    `SRE_RING_IDX_W-1:0] ring_count,
+    input logic [    `SRE_AXI_ADDR_W-1:0] comp_base,
+    input logic [    `SRE_RING_IDX_W-1:0] consumer_index,
+    input logic                           ring_reset,
+    input logic                           export_busy,
+    input logic                           ev_export_done,
+    input logic                           ev_data_error,
+    input logic                           ev_comp_error,
+    input logic [         `SRE_IRQ_W-1:0] irq_status,
+    input logic [         `SRE_IRQ_W-1:0] irq_enable,
+    input logic                           irq
 );
 
   // ---------------------------------------------------------------------------
   // Register map
   // ---------------------------------------------------------------------------
   localparam int HASH_COLUMNS = HEAVY_TABLES * $clog2(HEAVY_DEPTH) + 2 * $clog2(LIGHT_COUNTERS);
+  localparam int MATRIX_WORDS = 4 * HASH_COLUMNS;
   localparam int MATRIX_LAST = 'h400 + 16 * HASH_COLUMNS - 4;
   localparam int DRAIN = `SRE_DRAIN_CYCLES;
   localparam logic [31:0] GEOMETRY = {
@@ -65,6 +69,10 @@ module sre_csr_checker #(
 
   function automatic logic is_matrix(logic [`SRE_CSR_ADDR_W-1:0] addr);
     return addr[1:0] == 2'b00 && 32'(addr) >= 'h400 && 32'(addr) <= MATRIX_LAST;
+  endfunction
+
+  function automatic logic [`SRE_MATRIX_INDEX_W-1:0] matrix_index(logic [`SRE_CSR_ADDR_W-1:0] addr);
+    return `SRE_MATRIX_INDEX_W'((32'(addr) - 'h400) / 4);
   endfunction
 
   function automatic logic is_counter(logic [`SRE_CSR_ADDR_W-1:0] addr);
@@ -105,32 +113,40 @@ module sre_csr_checker #(
   // ---------------------------------------------------------------------------
   // The held flags follow the handshakes alone. A write is due one cycle
   // after both halves are held, and a read in the cycle after its address.
-  logic                       past_valid;
-  logic                       aw_fire;
-  logic                       w_fire;
-  logic                       ar_fire;
-  logic                       b_fire;
-  logic                       r_fire;
-  logic                       aw_held;
-  logic                       w_held;
-  logic                       ar_held;
-  logic                       both_held_before;
-  logic                       bvalid_before;
-  logic [`SRE_CSR_ADDR_W-1:0] write_addr;
-  logic [               31:0] write_data;
-  logic [`SRE_CSR_ADDR_W-1:0] read_addr;
-  logic                       write_due;
-  logic                       write_blocked;
-  logic                       write_error;
-  logic                       write_done;
-  logic                       read_due;
-  logic                       read_blocked;
-  logic [            DRAIN:1] commit_history;
-  logic                       ring_locked;
-  logic                       ctrl_done;
-  logic                       arm_done;
-  logic                       shadow_done;
-  logic [     `SRE_IRQ_W-1:0] irq_cause;
+  // A matrix read is answered one cycle later than the others, and
+  // matrix_read_waiting marks that cycle.
+  logic                           past_valid;
+  logic                           aw_fire;
+  logic                           w_fire;
+  logic                           ar_fire;
+  logic                           b_fire;
+  logic                           r_fire;
+  logic                           aw_held;
+  logic                           w_held;
+  logic                           ar_held;
+  logic                           both_held_before;
+  logic                           bvalid_before;
+  logic [    `SRE_CSR_ADDR_W-1:0] write_addr;
+  logic [                   31:0] write_data;
+  logic [    `SRE_CSR_ADDR_W-1:0] read_addr;
+  logic                           write_due;
+  logic                           write_blocked;
+  logic                           write_error;
+  logic                           write_done;
+  logic                           read_due;
+  logic                           read_blocked;
+  logic                           read_carried;
+  logic                           read_is_matrix;
+  logic                           write_is_matrix;
+  logic [`SRE_MATRIX_INDEX_W-1:0] read_index;
+  logic [`SRE_MATRIX_INDEX_W-1:0] write_index;
+  logic                           matrix_read_waiting;
+  logic [                DRAIN:1] commit_history;
+  logic                           ring_locked;
+  logic                           ctrl_done;
+  logic                           arm_done;
+  logic                           shadow_done;
+  logic [         `SRE_IRQ_W-1:0] irq_cause;
 
   assign aw_fire = s_axil_awvalid && s_axil_awready;
   assign w_fire = s_axil_wvalid && s_axil_wready;
@@ -147,7 +163,12 @@ module sre_csr_checker #(
       write_addr
   ) && ring_locked) || (write_addr == `SRE_REG_CONSUMER && write_data >= 32'(ring_count));
 
-  assign read_due = ar_held && !s_axil_rvalid;
+  assign read_due = ar_held && !s_axil_rvalid && !matrix_read_waiting;
+  assign read_carried = read_due && !read_blocked;
+  assign read_is_matrix = is_matrix(read_addr);
+  assign write_is_matrix = is_matrix(write_addr);
+  assign read_index = matrix_index(read_addr);
+  assign write_index = matrix_index(write_addr);
   assign read_blocked = is_closed(read_addr) && (commit || commit_history != '0);
 
   // a write carried out in the previous cycle, seen as the rise of BVALID
@@ -164,20 +185,22 @@ module sre_csr_checker #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_held          <= 1'b0;
-      w_held           <= 1'b0;
-      ar_held          <= 1'b0;
-      both_held_before <= 1'b0;
-      write_addr       <= '0;
-      write_data       <= '0;
-      read_addr        <= '0;
-      commit_history   <= '0;
+      aw_held             <= 1'b0;
+      w_held              <= 1'b0;
+      ar_held             <= 1'b0;
+      both_held_before    <= 1'b0;
+      write_addr          <= '0;
+      write_data          <= '0;
+      read_addr           <= '0;
+      commit_history      <= '0;
+      matrix_read_waiting <= 1'b0;
     end else begin
-      aw_held          <= aw_fire || (aw_held && !b_fire);
-      w_held           <= w_fire || (w_held && !b_fire);
-      ar_held          <= ar_fire || (ar_held && !r_fire);
-      both_held_before <= aw_held && w_held && !b_fire;
-      commit_history   <= {commit_history[DRAIN-1:1], commit};
+      matrix_read_waiting <= read_carried && read_is_matrix;
+      aw_held             <= aw_fire || (aw_held && !b_fire);
+      w_held              <= w_fire || (w_held && !b_fire);
+      ar_held             <= ar_fire || (ar_held && !r_fire);
+      both_held_before    <= aw_held && w_held && !b_fire;
+      commit_history      <= {commit_history[DRAIN-1:1], commit};
       if (aw_fire) begin
         write_addr <= s_axil_awaddr;
       end
@@ -279,8 +302,18 @@ module sre_csr_checker #(
   else $error("sre_csr: bresp %0d for 0x%03h", s_axil_bresp, write_addr);
 
   a_read_carried_out :
-  assert property (@(posedge clk) disable iff (!rst_n) read_due && !read_blocked |=> s_axil_rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_carried && !read_is_matrix |=> s_axil_rvalid)
   else $error("sre_csr: read of 0x%03h not carried out in the cycle after its address", read_addr);
+
+  a_matrix_read_later :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_carried && read_is_matrix |=> !s_axil_rvalid)
+  else $error("sre_csr: matrix read of 0x%03h answered without the read-back cycle", read_addr);
+
+  a_matrix_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) matrix_read_waiting |=> s_axil_rvalid)
+  else $error("sre_csr: matrix read of 0x%03h not answered after its read-back", read_addr);
 
   a_read_waits :
   assert property (@(posedge clk) disable iff (!rst_n) read_due && read_blocked |=> !s_axil_rvalid)
@@ -330,17 +363,70 @@ module sre_csr_checker #(
   else $error("sre_csr: master dropped or changed araddr before arready");
 
   // ---------------------------------------------------------------------------
+  // Matrix port
+  // ---------------------------------------------------------------------------
+  // A matrix write is carried out in the cycle before BVALID rises and
+  // reaches the port in the cycle BVALID rises.
+  a_matrix_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      matrix_write == (shadow_done && write_is_matrix))
+  else $error("sre_csr: matrix_write %0d for the write to 0x%03h", matrix_write, write_addr);
+
+  a_matrix_write_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) matrix_write |->
+      matrix_write_index == write_index && matrix_write_data == write_data)
+  else $error("sre_csr: matrix write of word %0d for 0x%03h", matrix_write_index, write_addr);
+
+  a_matrix_write_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      matrix_write |-> 32'(matrix_write_index) < MATRIX_WORDS)
+  else $error("sre_csr: matrix write to word %0d of %0d", matrix_write_index, MATRIX_WORDS);
+
+  a_matrix_write_not_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) config_hold |=> !matrix_write)
+  else $error("sre_csr: matrix write reaches the hash unit inside the hold window");
+
+  a_matrix_write_not_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !(matrix_write && (commit || arm_clear)))
+  else $error("sre_csr: matrix write in the cycle of a matrix load");
+
+  a_matrix_read_index :
+  assert property (@(posedge clk) disable iff (!rst_n) read_carried && read_is_matrix |->
+      matrix_read_index == read_index && 32'(matrix_read_index) < MATRIX_WORDS)
+  else $error("sre_csr: matrix read of 0x%03h presented word %0d", read_addr, matrix_read_index);
+
+  a_matrix_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      matrix_read_waiting |=> s_axil_rdata == $past(
+      matrix_read_data
+  ))
+  else $error("sre_csr: matrix read of 0x%03h did not return the read-back word", read_addr);
+
+  c_matrix_write :
+  cover property (@(posedge clk) disable iff (!rst_n) matrix_write);
+
+  c_matrix_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_carried && read_is_matrix);
+
+  c_matrix_read_after_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      matrix_write && read_carried && read_is_matrix && read_index == matrix_write_index);
+
+  c_matrix_write_before_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) matrix_write && config_hold);
+
+  // ---------------------------------------------------------------------------
   // Shadow writes and arming
   // ---------------------------------------------------------------------------
   a_shadow_stable_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n) config_hold |=> $stable(
-      {shadow_key_mode, shadow_count_mode, shadow_lambda_log2, shadow_epoch_length, shadow_matrix}
+      {shadow_key_mode, shadow_count_mode, shadow_lambda_log2, shadow_epoch_length}
   ))
   else $error("sre_csr: shadow configuration written inside the hold window");
 
   a_shadow_changes_by_write :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !$stable(
-      {shadow_key_mode, shadow_count_mode, shadow_lambda_log2, shadow_epoch_length, shadow_matrix}
+      {shadow_key_mode, shadow_count_mode, shadow_lambda_log2, shadow_epoch_length}
   ) |-> shadow_done)
   else $error("sre_csr: shadow configuration changed without a shadow write");
 
@@ -377,9 +463,10 @@ module sre_csr_checker #(
   else $error("sre_csr: ring register changed without an allowed write");
 
   a_ring_reset :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-      $past(ring_reset) == (write_done && s_axil_bresp == `SRE_RESP_OKAY &&
-                     (write_addr == `SRE_REG_RING_COUNT || write_addr == `SRE_REG_SLOT_STRIDE)))
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
+      ring_reset
+  ) == (write_done && s_axil_bresp == `SRE_RESP_OKAY &&
+        (write_addr == `SRE_REG_RING_COUNT || write_addr == `SRE_REG_SLOT_STRIDE)))
   else $error("sre_csr: ring_reset does not follow an accepted slot count or stride write");
 
   a_consumer_change :
@@ -496,7 +583,11 @@ bind sre_csr sre_csr_checker #(
     .shadow_count_mode  (shadow_count_mode),
     .shadow_lambda_log2 (shadow_lambda_log2),
     .shadow_epoch_length(shadow_epoch_length),
-    .shadow_matrix      (shadow_matrix),
+    .matrix_write       (matrix_write),
+    .matrix_write_index (matrix_write_index),
+    .matrix_write_data  (matrix_write_data),
+    .matrix_read_index  (matrix_read_index),
+    .matrix_read_data   (matrix_read_data),
     .config_hold        (config_hold),
     .commit             (commit),
     .arm_clear          (arm_clear),

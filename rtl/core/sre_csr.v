@@ -38,7 +38,11 @@ module sre_csr #(
     output wire [  `SRE_LAMBDA_W-1:0] shadow_lambda_log2,
     output wire [               31:0] shadow_epoch_length,
 
-    output wire [`SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS)-1:0] shadow_matrix,
+    output wire                           matrix_write,
+    output wire [`SRE_MATRIX_INDEX_W-1:0] matrix_write_index,
+    output wire [                   31:0] matrix_write_data,
+    output wire [`SRE_MATRIX_INDEX_W-1:0] matrix_read_index,
+    input  wire [                   31:0] matrix_read_data,
 
     input wire                       config_hold,
     input wire                       commit,
@@ -102,10 +106,8 @@ module sre_csr #(
   localparam SETTLE_W = 5;
 
   // matrix words
-  localparam MATRIX_W = `SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
   localparam MATRIX_WORDS = `SRE_MATRIX_WORDS(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
-  localparam MATRIX_INDEX_W = $clog2(MATRIX_WORDS);
-  localparam MATRIX_LSB_W = MATRIX_INDEX_W + 5;
+  localparam MATRIX_INDEX_W = `SRE_MATRIX_INDEX_W;
   localparam MATRIX_SPAN = 4 * (MATRIX_WORDS - 1);
 
   // address ranges
@@ -127,6 +129,19 @@ module sre_csr #(
   localparam COMP_ALIGN = 6;
   localparam [`SRE_LAMBDA_W-1:0] LAMBDA_LOG2_RESET = 3'd3;
   localparam [SETTLE_W-1:0] SETTLE_CYCLES = `SRE_DRAIN_CYCLES;
+
+  // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  // An unsupported size instantiates a module that does not exist, so that
+  // elaboration stops in every tool.
+  localparam SIZE_SUPPORTED = `SRE_SIZES_SUPPORTED(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+
+  generate
+    if (!SIZE_SUPPORTED) begin : g_unsupported_size
+      sre_csr_size_not_supported u_size_error ();
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // State
@@ -159,7 +174,13 @@ module sre_csr #(
   reg                                cfg_count_mode_reg;
   reg  [          `SRE_LAMBDA_W-1:0] cfg_lambda_log2_reg;
   reg  [               LENGTH_W-1:0] cfg_epoch_length_reg;
-  reg  [               MATRIX_W-1:0] matrix_reg;
+
+  // matrix port
+  reg                                matrix_write_reg;
+  reg  [         MATRIX_INDEX_W-1:0] matrix_write_index_reg;
+  reg  [                 DATA_W-1:0] matrix_write_data_reg;
+  reg  [         MATRIX_INDEX_W-1:0] matrix_read_index_reg;
+  reg                                matrix_read_pending_reg;
 
   // ring
   reg  [      DATA_W-SLOT_ALIGN-1:0] slot_base_lo_reg;
@@ -399,19 +420,39 @@ module sre_csr #(
     end
   end
 
-  // matrix words
-  genvar word;
-  generate
-    for (word = 0; word < MATRIX_WORDS; word = word + 1) begin : g_matrix
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          matrix_reg[word*DATA_W+:DATA_W] <= {DATA_W{1'b0}};
-        end else if (write_ok && write_is_matrix && (write_matrix_index == word)) begin
-          matrix_reg[word*DATA_W+:DATA_W] <= write_data_reg;
-        end
+  // ---------------------------------------------------------------------------
+  // Matrix port
+  // ---------------------------------------------------------------------------
+  // The matrices are held in the hash unit, and a matrix write reaches it one
+  // cycle after it is carried out here. The hold-off still brackets the load
+  // at the end of the commit cycle: a write carried out two cycles before the
+  // commit lands at the end of the decide cycle, and the next one that may be
+  // carried out lands after the commit cycle.
+  //
+  // The read index is taken from the address at its handshake, so the hash
+  // unit reads the word in the cycle the read is carried out.
+  wire [MATRIX_INDEX_W-1:0] ar_matrix_index;
+
+  assign ar_matrix_index = s_axil_araddr[MATRIX_INDEX_W+1:2] - MATRIX_BASE[MATRIX_INDEX_W+1:2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      matrix_write_reg       <= 1'b0;
+      matrix_write_index_reg <= {MATRIX_INDEX_W{1'b0}};
+      matrix_write_data_reg  <= {DATA_W{1'b0}};
+      matrix_read_index_reg  <= {MATRIX_INDEX_W{1'b0}};
+    end else begin
+      matrix_write_reg <= write_ok && write_is_matrix;
+      if (write_ok && write_is_matrix) begin
+        matrix_write_index_reg <= write_matrix_index;
+        matrix_write_data_reg  <= write_data_reg;
+      end
+
+      if (ar_fire) begin
+        matrix_read_index_reg <= ar_matrix_index;
       end
     end
-  endgenerate
+  end
 
   // ---------------------------------------------------------------------------
   // Ring registers
@@ -514,8 +555,6 @@ module sre_csr #(
   wire                      read_is_closed;
   wire                      read_wait;
   wire                      read_done;
-  wire [MATRIX_INDEX_W-1:0] read_matrix_index;
-  wire [  MATRIX_LSB_W-1:0] read_matrix_lsb;
   wire [ COUNTER_SEL_W-1:0] read_counter_index;
   reg  [        DATA_W-1:0] read_data;
   reg                       read_error;
@@ -530,15 +569,14 @@ module sre_csr #(
   assign read_is_closed = (read_addr_reg[1:0] == 2'b00) &&
       (read_addr_reg >= `SRE_REG_CLOSED_EPOCH) && (read_addr_reg <= `SRE_REG_CLOSED_BYTES_HI);
 
-  assign read_matrix_index = read_addr_reg[MATRIX_INDEX_W+1:2] - MATRIX_BASE[MATRIX_INDEX_W+1:2];
-  assign read_matrix_lsb = {read_matrix_index, 5'b00000};
   assign read_counter_index = read_addr_reg[6:3];
 
   // The closed-epoch totals settle during the drain after a commit, so a read
   // of them waits until the drain has ended. Every other read is carried out
-  // in the cycle after its address handshake.
+  // in the cycle after its address handshake. A matrix word is read in the
+  // hash unit in that cycle and answered one cycle later.
   assign read_wait = read_is_closed && (commit || (settle_reg != {SETTLE_W{1'b0}}));
-  assign read_done = ar_held_reg && !rvalid_reg && !read_wait;
+  assign read_done = ar_held_reg && !rvalid_reg && !matrix_read_pending_reg && !read_wait;
 
   always @(*) begin
     counter_low_word     = {DATA_W{1'b0}};
@@ -612,16 +650,14 @@ module sre_csr #(
       `SRE_REG_CLOSED_BYTES_HI:
       read_data[`SRE_BYTES_W-DATA_W-1:0] = closed_bytes[`SRE_BYTES_W-1:DATA_W];
       default: begin
-        if (read_is_matrix) begin
-          read_data = matrix_reg[read_matrix_lsb+:DATA_W];
-        end else if (read_is_counter) begin
+        if (read_is_counter) begin
           if (read_addr_reg[2]) begin
             read_data[COUNTER_HIGH_W-1:0] = counter_high_latched;
           end else begin
             read_data = counter_low_word;
           end
         end else begin
-          read_error = 1'b1;
+          read_error = !read_is_matrix;
         end
       end
     endcase
@@ -632,15 +668,22 @@ module sre_csr #(
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      rvalid_reg <= 1'b0;
-      rdata_reg  <= {DATA_W{1'b0}};
-      rresp_reg  <= `SRE_RESP_OKAY;
-      settle_reg <= {SETTLE_W{1'b0}};
+      rvalid_reg              <= 1'b0;
+      rdata_reg               <= {DATA_W{1'b0}};
+      rresp_reg               <= `SRE_RESP_OKAY;
+      matrix_read_pending_reg <= 1'b0;
+      settle_reg              <= {SETTLE_W{1'b0}};
     end else begin
-      if (read_done) begin
+      matrix_read_pending_reg <= read_done && read_is_matrix;
+
+      if (read_done && !read_is_matrix) begin
         rvalid_reg <= 1'b1;
         rdata_reg  <= read_data;
         rresp_reg  <= read_error ? `SRE_RESP_SLVERR : `SRE_RESP_OKAY;
+      end else if (matrix_read_pending_reg) begin
+        rvalid_reg <= 1'b1;
+        rdata_reg  <= matrix_read_data;
+        rresp_reg  <= `SRE_RESP_OKAY;
       end else if (r_fire) begin
         rvalid_reg <= 1'b0;
       end
@@ -682,7 +725,10 @@ module sre_csr #(
   assign shadow_count_mode   = cfg_count_mode_reg;
   assign shadow_lambda_log2  = cfg_lambda_log2_reg;
   assign shadow_epoch_length = cfg_epoch_length_reg;
-  assign shadow_matrix       = matrix_reg;
+  assign matrix_write        = matrix_write_reg;
+  assign matrix_write_index  = matrix_write_index_reg;
+  assign matrix_write_data   = matrix_write_data_reg;
+  assign matrix_read_index   = matrix_read_index_reg;
 
   assign export_enable       = export_enable_reg;
   assign light_enable        = light_enable_reg;

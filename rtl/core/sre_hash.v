@@ -1,5 +1,5 @@
 // =============================================================================
-// sre_hash.v : H3 heavy and light indices with active matrices
+// sre_hash.v : H3 indices with shadow and active matrices
 // =============================================================================
 `include "sre_defs.vh"
 
@@ -11,8 +11,12 @@ module sre_hash #(
     input wire clk,
     input wire rst_n,
 
-    input wire                                                                matrix_load,
-    input wire [`SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS)-1:0] shadow_matrix,
+    input  wire                           matrix_write,
+    input  wire [`SRE_MATRIX_INDEX_W-1:0] matrix_write_index,
+    input  wire [                   31:0] matrix_write_data,
+    input  wire [`SRE_MATRIX_INDEX_W-1:0] matrix_read_index,
+    output wire [                   31:0] matrix_read_data,
+    input  wire                           matrix_load,
 
     input wire                     op_valid,
     input wire                     op_query,
@@ -43,6 +47,24 @@ module sre_hash #(
   localparam HEAVY_BITS = HEAVY_TABLES * `SRE_HEAVY_IDX_W(HEAVY_DEPTH);
   localparam LIGHT_BITS = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
   localparam COLUMNS = `SRE_HASH_COLS(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+  localparam MATRIX_W = `SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+  localparam WORDS = `SRE_MATRIX_WORDS(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+  localparam WORD_SELECT_W = $clog2(WORDS);
+  localparam WORD_W = 32;
+  localparam WORD_LSB_W = 5;
+
+  // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  // An unsupported size instantiates a module that does not exist, so that
+  // elaboration stops in every tool.
+  localparam SIZE_SUPPORTED = `SRE_SIZES_SUPPORTED(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+
+  generate
+    if (!SIZE_SUPPORTED) begin : g_unsupported_size
+      sre_hash_size_not_supported u_size_error ();
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -57,8 +79,43 @@ module sre_hash #(
   reg  [ `SRE_UNITS_W-1:0] hs_units_reg;
   reg  [   `SRE_TAG_W-1:0] hs_tag_reg;
   reg  [      COLUMNS-1:0] hash_bits_reg;
+  reg  [     MATRIX_W-1:0] shadow_reg;
+  reg  [       WORD_W-1:0] read_data_reg;
 
   wire [      COLUMNS-1:0] hash_bits;
+  wire [WORD_SELECT_W-1:0] read_select;
+  wire                     read_forward;
+  wire [       WORD_W-1:0] read_word;
+
+  // ---------------------------------------------------------------------------
+  // Shadow matrices
+  // ---------------------------------------------------------------------------
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_word
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_reg[word*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+        end else if (matrix_write && (matrix_write_index == word)) begin
+          shadow_reg[word*WORD_W+:WORD_W] <= matrix_write_data;
+        end
+      end
+    end
+  endgenerate
+
+  // read-back word
+  // A write reaches the shadow register only at the end of its cycle, so a
+  // read of the same word in that cycle is given the write data. The CSR
+  // block relies on this to return a write to a read carried out one cycle
+  // later.
+  assign read_select = matrix_read_index[WORD_SELECT_W-1:0];
+  assign read_forward = matrix_write && (matrix_write_index == matrix_read_index);
+  assign read_word = read_forward ? matrix_write_data :
+      shadow_reg[{read_select, {WORD_LSB_W{1'b0}}}+:WORD_W];
+
+  always @(posedge clk) begin
+    read_data_reg <= read_word;
+  end
 
   // ---------------------------------------------------------------------------
   // Active matrices and index bits
@@ -76,7 +133,7 @@ module sre_hash #(
         if (!rst_n) begin
           column_reg <= {`SRE_KEY_W{1'b0}};
         end else if (matrix_load) begin
-          column_reg <= shadow_matrix[column*`SRE_KEY_W+:`SRE_KEY_W];
+          column_reg <= shadow_reg[column*`SRE_KEY_W+:`SRE_KEY_W];
         end
       end
 
@@ -110,16 +167,17 @@ module sre_hash #(
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign hs_valid       = hs_valid_reg;
-  assign hs_query       = hs_query_reg;
-  assign hs_bank        = hs_bank_reg;
-  assign hs_key         = hs_key_reg;
-  assign hs_count_mode  = hs_count_mode_reg;
-  assign hs_lambda_log2 = hs_lambda_log2_reg;
-  assign hs_increment   = hs_increment_reg;
-  assign hs_units       = hs_units_reg;
-  assign hs_tag         = hs_tag_reg;
-  assign hs_heavy_index = hash_bits_reg[0+:HEAVY_BITS];
-  assign hs_light_index = hash_bits_reg[HEAVY_BITS+:LIGHT_BITS];
+  assign matrix_read_data = read_data_reg;
+  assign hs_valid         = hs_valid_reg;
+  assign hs_query         = hs_query_reg;
+  assign hs_bank          = hs_bank_reg;
+  assign hs_key           = hs_key_reg;
+  assign hs_count_mode    = hs_count_mode_reg;
+  assign hs_lambda_log2   = hs_lambda_log2_reg;
+  assign hs_increment     = hs_increment_reg;
+  assign hs_units         = hs_units_reg;
+  assign hs_tag           = hs_tag_reg;
+  assign hs_heavy_index   = hash_bits_reg[0+:HEAVY_BITS];
+  assign hs_light_index   = hash_bits_reg[HEAVY_BITS+:LIGHT_BITS];
 
 endmodule

@@ -73,7 +73,19 @@ module sre_top #(
   localparam LIGHT_INDEX_BITS = `SRE_LIGHT_ROWS * `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
   localparam MAINT_ADDR_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
   localparam HEAVY_WORD_BITS = HEAVY_TABLES * `SRE_BUCKET_W;
-  localparam MATRIX_BITS = `SRE_MATRIX_W(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+
+  // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  // An unsupported size instantiates a module that does not exist, so that
+  // simulation, lint and synthesis all stop at elaboration.
+  localparam SIZE_SUPPORTED = `SRE_SIZES_SUPPORTED(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
+
+  generate
+    if (!SIZE_SUPPORTED) begin : g_unsupported_size
+      sre_top_size_not_supported u_size_error ();
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Interconnect
@@ -115,7 +127,13 @@ module sre_top #(
   wire                                         shadow_count_mode;
   wire [                    `SRE_LAMBDA_W-1:0] shadow_lambda_log2;
   wire [                                 31:0] shadow_epoch_length;
-  wire [                      MATRIX_BITS-1:0] shadow_matrix;
+
+  // matrix port from the CSR block to the hash unit
+  wire                                         matrix_write;
+  wire [              `SRE_MATRIX_INDEX_W-1:0] matrix_write_index;
+  wire [                                 31:0] matrix_write_data;
+  wire [              `SRE_MATRIX_INDEX_W-1:0] matrix_read_index;
+  wire [                                 31:0] matrix_read_data;
 
   // ingress to hash
   wire                                         op_valid;
@@ -280,30 +298,34 @@ module sre_top #(
       .HEAVY_DEPTH   (HEAVY_DEPTH),
       .LIGHT_COUNTERS(LIGHT_COUNTERS)
   ) u_hash (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .matrix_load   (matrix_load),
-      .shadow_matrix (shadow_matrix),
-      .op_valid      (op_valid),
-      .op_query      (op_query),
-      .op_bank       (op_bank),
-      .op_key        (op_key),
-      .op_count_mode (op_count_mode),
-      .op_lambda_log2(op_lambda_log2),
-      .op_increment  (op_increment),
-      .op_units      (op_units),
-      .op_tag        (op_tag),
-      .hs_valid      (hs_valid),
-      .hs_query      (hs_query),
-      .hs_bank       (hs_bank),
-      .hs_key        (hs_key),
-      .hs_count_mode (hs_count_mode),
-      .hs_lambda_log2(hs_lambda_log2),
-      .hs_increment  (hs_increment),
-      .hs_units      (hs_units),
-      .hs_tag        (hs_tag),
-      .hs_heavy_index(hs_heavy_index),
-      .hs_light_index(hs_light_index)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .matrix_write      (matrix_write),
+      .matrix_write_index(matrix_write_index),
+      .matrix_write_data (matrix_write_data),
+      .matrix_read_index (matrix_read_index),
+      .matrix_read_data  (matrix_read_data),
+      .matrix_load       (matrix_load),
+      .op_valid          (op_valid),
+      .op_query          (op_query),
+      .op_bank           (op_bank),
+      .op_key            (op_key),
+      .op_count_mode     (op_count_mode),
+      .op_lambda_log2    (op_lambda_log2),
+      .op_increment      (op_increment),
+      .op_units          (op_units),
+      .op_tag            (op_tag),
+      .hs_valid          (hs_valid),
+      .hs_query          (hs_query),
+      .hs_bank           (hs_bank),
+      .hs_key            (hs_key),
+      .hs_count_mode     (hs_count_mode),
+      .hs_lambda_log2    (hs_lambda_log2),
+      .hs_increment      (hs_increment),
+      .hs_units          (hs_units),
+      .hs_tag            (hs_tag),
+      .hs_heavy_index    (hs_heavy_index),
+      .hs_light_index    (hs_light_index)
   );
 
   // ---------------------------------------------------------------------------
@@ -595,7 +617,11 @@ module sre_top #(
       .shadow_count_mode  (shadow_count_mode),
       .shadow_lambda_log2 (shadow_lambda_log2),
       .shadow_epoch_length(shadow_epoch_length),
-      .shadow_matrix      (shadow_matrix),
+      .matrix_write       (matrix_write),
+      .matrix_write_index (matrix_write_index),
+      .matrix_write_data  (matrix_write_data),
+      .matrix_read_index  (matrix_read_index),
+      .matrix_read_data   (matrix_read_data),
       .config_hold        (config_hold),
       .commit             (commit),
       .arm_clear          (arm_clear),

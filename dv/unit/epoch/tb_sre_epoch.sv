@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_sre_epoch.sv : unit test of the epoch manager and CSR block
+// tb_sre_epoch.sv : unit test of the epoch manager, CSR and matrices
 // =============================================================================
 `include "sre_defs.vh"
 
@@ -88,7 +88,11 @@ module tb_sre_epoch #(
   logic                               shadow_count_mode;
   logic [          `SRE_LAMBDA_W-1:0] shadow_lambda_log2;
   logic [                       31:0] shadow_epoch_length;
-  logic [               MATRIX_W-1:0] shadow_matrix;
+  logic                               matrix_write;
+  logic [    `SRE_MATRIX_INDEX_W-1:0] matrix_write_index;
+  logic [                       31:0] matrix_write_data;
+  logic [    `SRE_MATRIX_INDEX_W-1:0] matrix_read_index;
+  logic [                       31:0] matrix_read_data;
   logic                               exp_maint_bank = 1'b0;
   logic                               exp_maint_heavy_rd_en = 1'b0;
   logic                               exp_maint_light_rd_en = 1'b0;
@@ -251,7 +255,11 @@ module tb_sre_epoch #(
       .shadow_count_mode  (shadow_count_mode),
       .shadow_lambda_log2 (shadow_lambda_log2),
       .shadow_epoch_length(shadow_epoch_length),
-      .shadow_matrix      (shadow_matrix),
+      .matrix_write       (matrix_write),
+      .matrix_write_index (matrix_write_index),
+      .matrix_write_data  (matrix_write_data),
+      .matrix_read_index  (matrix_read_index),
+      .matrix_read_data   (matrix_read_data),
       .config_hold        (config_hold),
       .commit             (commit),
       .arm_clear          (arm_clear),
@@ -295,6 +303,42 @@ module tb_sre_epoch #(
       .stat_dropped       (stat_dropped),
       .stat_export_error  (stat_export_error),
       .irq                (irq)
+  );
+
+  // The hash unit holds the matrices. No operations are sent to it here.
+  sre_hash #(
+      .HEAVY_TABLES  (HEAVY_TABLES),
+      .HEAVY_DEPTH   (HEAVY_DEPTH),
+      .LIGHT_COUNTERS(LIGHT_COUNTERS)
+  ) u_hash (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .matrix_write      (matrix_write),
+      .matrix_write_index(matrix_write_index),
+      .matrix_write_data (matrix_write_data),
+      .matrix_read_index (matrix_read_index),
+      .matrix_read_data  (matrix_read_data),
+      .matrix_load       (matrix_load),
+      .op_valid          (1'b0),
+      .op_query          (1'b0),
+      .op_bank           (1'b0),
+      .op_key            ('0),
+      .op_count_mode     (1'b0),
+      .op_lambda_log2    ('0),
+      .op_increment      ('0),
+      .op_units          ('0),
+      .op_tag            ('0),
+      .hs_valid          (),
+      .hs_query          (),
+      .hs_bank           (),
+      .hs_key            (),
+      .hs_count_mode     (),
+      .hs_lambda_log2    (),
+      .hs_increment      (),
+      .hs_units          (),
+      .hs_tag            (),
+      .hs_heavy_index    (),
+      .hs_light_index    ()
   );
 
   // ---------------------------------------------------------------------------
@@ -360,7 +404,10 @@ module tb_sre_epoch #(
   // Both halves held from cycle t: the write is carried out in t + 1, unless
   // it is a shadow write and t + 1 is the decide or commit cycle of a swap,
   // and BVALID rises in the cycle after. An address taken in cycle t is read
-  // in t + 1 unless it is a CLOSED register within 16 cycles of a commit.
+  // in t + 1 unless it is a CLOSED register within 16 cycles of a commit,
+  // and RVALID rises in the cycle after, or two cycles after for a matrix
+  // word. A matrix write reaches the hash unit in the cycle after it is
+  // carried out and its shadow copy one cycle later.
   // Readies are low in reset and in the first cycle after it, and otherwise
   // high while nothing of their kind is held. Evaluated at the falling edge,
   // once the values of the cycle are stable. Whether a cycle is a decide
@@ -380,6 +427,7 @@ module tb_sre_epoch #(
   bit          ref_bfire_before;
   bit          ref_rfire_before;
   bit          ref_read_before;
+  bit          ref_matrix_wait;
   bit          ref_wait_before;
   int          ref_last_commit;
   logic [11:0] ref_write_addr;
@@ -464,6 +512,7 @@ module tb_sre_epoch #(
     ref_bfire_before  = 1'b0;
     ref_rfire_before  = 1'b0;
     ref_read_before   = 1'b0;
+    ref_matrix_wait   = 1'b0;
     ref_wait_before   = 1'b0;
     ref_last_commit   = -1000;
     ref_rdata_known   = 1'b0;
@@ -495,11 +544,26 @@ module tb_sre_epoch #(
       automatic bit b_fire = s_axil_bvalid && s_axil_bready;
       automatic bit r_fire = s_axil_rvalid && s_axil_rready;
 
+      automatic bit answer_now;
+
       if (commit) ref_last_commit = cycle;
+
+      // the hash unit holds every matrix write carried out two cycles ago
+      checks++;
+      if (u_hash.shadow_reg !== model_matrix_bits()) begin
+        errors++;
+        if (errors <= 40)
+          $display("FAIL shadow matrices differ from the reference (cycle %0d)", cycle);
+      end
 
       // write of the previous cycle, now that its neighbours are known
       write_carried = ref_due_before && !(ref_shadow_before && (ref_commit_before || commit));
       if (ref_due_before && !write_carried) held_shadow_writes++;
+      expect_eq("matrix_write", matrix_write, write_carried && is_matrix(ref_write_addr));
+      if (write_carried && is_matrix(ref_write_addr)) begin
+        expect_eq("matrix_write_index", matrix_write_index, (ref_write_addr - MATRIX_FIRST) / 4);
+        expect_eq("matrix_write_data", matrix_write_data, ref_write_data);
+      end
       if (write_carried) begin
         ref_write_done    = 1'b1;
         write_carry_cycle = cycle - 1;
@@ -519,7 +583,9 @@ module tb_sre_epoch #(
 
       // responses and readies of this cycle
       ref_bvalid = (ref_bvalid && !ref_bfire_before) || write_carried;
-      ref_rvalid = (ref_rvalid && !ref_rfire_before) || ref_read_before;
+      answer_now = (ref_read_before && !is_matrix(ref_read_addr)) || ref_matrix_wait;
+      ref_matrix_wait = ref_read_before && is_matrix(ref_read_addr);
+      ref_rvalid = (ref_rvalid && !ref_rfire_before) || answer_now;
       expect_eq("awready", s_axil_awready, !first && !ref_aw_held);
       expect_eq("wready", s_axil_wready, !first && !ref_w_held);
       expect_eq("arready", s_axil_arready, !first && !ref_ar_held);
@@ -534,7 +600,7 @@ module tb_sre_epoch #(
           expect_eq($sformatf("bresp of 0x%03h", ref_write_addr), s_axil_bresp, `SRE_RESP_OKAY);
         end
       end
-      if (ref_read_before) begin
+      if (answer_now) begin
         expected_rresp    = is_readable(ref_read_addr) ? `SRE_RESP_OKAY : `SRE_RESP_SLVERR;
         rvalid_rise_cycle = cycle;
         expect_eq($sformatf("rresp of 0x%03h", ref_read_addr), s_axil_rresp, expected_rresp);
@@ -547,12 +613,6 @@ module tb_sre_epoch #(
       // shadow outputs hold every carried-out write from the next cycle on
       expect_eq("shadow_epoch_length", shadow_epoch_length, model_cfg_length);
       expect_eq("shadow mode", shadow_mode, model_cfg_mode);
-      checks++;
-      if (shadow_matrix !== model_matrix_bits()) begin
-        errors++;
-        if (errors <= 40)
-          $display("FAIL shadow_matrix differs from the reference (cycle %0d)", cycle);
-      end
 
       // write due in this cycle and read carried out in this cycle
       both = ref_aw_held && ref_w_held;
@@ -561,6 +621,9 @@ module tb_sre_epoch #(
       read_now = ref_ar_held && !ref_read_done && !closed_wait;
       if (ref_ar_held && !ref_read_done && closed_wait && !ref_wait_before) closed_reads_waited++;
       ref_wait_before = ref_ar_held && !ref_read_done && closed_wait;
+      if (read_now && is_matrix(ref_read_addr)) begin
+        expect_eq("matrix_read_index", matrix_read_index, (ref_read_addr - MATRIX_FIRST) / 4);
+      end
       if (read_now) begin
         ref_read_done    = 1'b1;
         read_carry_cycle = cycle;
@@ -903,17 +966,20 @@ module tb_sre_epoch #(
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
-  int          commits = 0;
-  int          last_commit_cycle = 0;
-  int          commit_interval = 0;
-  int          reset_release_cycle = 0;
-  int          init_done_cycle = 0;
-  int          matrix_loads = 0;
-  int          ring_resets = 0;
-  int          deferrals = 0;
-  logic        init_done_seen = 1'b0;
-  logic [31:0] loaded_word_first;
-  logic [31:0] loaded_word_last;
+  int                  commits = 0;
+  int                  last_commit_cycle = 0;
+  int                  commit_interval = 0;
+  int                  reset_release_cycle = 0;
+  int                  init_done_cycle = 0;
+  int                  matrix_loads = 0;
+  int                  ring_resets = 0;
+  int                  deferrals = 0;
+  logic                init_done_seen = 1'b0;
+  logic [        31:0] loaded_word_first;
+  logic [        31:0] loaded_word_last;
+  logic [MATRIX_W-1:0] loaded_matrix;
+  bit                  load_before = 1'b0;
+  int                  active_mismatches = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -931,14 +997,31 @@ module tb_sre_epoch #(
       end
       if (matrix_load) begin
         matrix_loads      <= matrix_loads + 1;
-        loaded_word_first <= shadow_matrix[31:0];
-        loaded_word_last  <= shadow_matrix[MATRIX_W-32+:32];
+        loaded_word_first <= u_hash.shadow_reg[31:0];
+        loaded_word_last  <= u_hash.shadow_reg[MATRIX_W-32+:32];
+        loaded_matrix     <= u_hash.shadow_reg;
       end
       if (ring_reset) begin
         ring_resets <= ring_resets + 1;
       end
       if (stat_deferred) begin
         deferrals <= deferrals + 1;
+      end
+    end
+  end
+
+  // the active copy holds the loaded shadow words from the cycle after a load
+  always @(posedge clk) load_before <= rst_n && matrix_load;
+
+  for (genvar c = 0; c < HASH_COLUMNS; c++) begin : g_active
+    always @(negedge clk) begin
+      if (rst_n && load_before) begin
+        checks++;
+        if (u_hash.g_column[c].column_reg !== loaded_matrix[128*c+:128]) begin
+          errors++;
+          active_mismatches++;
+          $display("FAIL active column %0d not loaded (cycle %0d)", c, cycle);
+        end
       end
     end
   end
@@ -992,12 +1075,14 @@ module tb_sre_epoch #(
                             input int r_delay);
     logic [31:0] data;
     logic [ 1:0] resp;
+    int          answer;
+    answer = is_matrix(addr) ? 3 : 2;
     read_access(addr, ar_delay, r_delay, data, resp);
     expect_eq($sformatf("timed read of 0x%03h", addr), data, want);
     expect_eq("read carried out after AR", read_carry_cycle, ar_cycle + 1);
-    expect_eq("RVALID rise after AR", rvalid_rise_cycle, ar_cycle + 2);
+    expect_eq("RVALID rise after AR", rvalid_rise_cycle, ar_cycle + answer);
     expect_eq($sformatf("R handshake after %0d cycles of RREADY low", r_delay), r_cycle,
-              ar_cycle + 2 + r_delay);
+              ar_cycle + answer + r_delay);
   endtask
 
   // A write presented in cycle base and a read of the same register presented
@@ -1128,6 +1213,50 @@ module tb_sre_epoch #(
     read_expect(`SRE_REG_ACT_MODE, mode_before);
     expect_eq($sformatf("arm bit after the write at %0d", offset), value[4], 1'b0);
     read_expect(`SRE_REG_CFG_MODE, mode_value(new_mode));
+  endtask
+
+  // The same for a write of matrix word 0, which reaches the hash unit one
+  // cycle after it is carried out. An armed load must still see the word
+  // from before the write, and the write must land after the load.
+  task automatic matrix_write_at_commit(input int offset, input logic [31:0] new_word);
+    logic [31:0] value;
+    logic [31:0] word_before;
+    logic [31:0] active_before;
+    logic [ 1:0] resp;
+    int          next_commit;
+    int          generation_before;
+    int          carry;
+
+    read_value(MATRIX_FIRST, word_before);
+    active_before = u_hash.g_column[0].column_reg[31:0];
+    write_ok(`SRE_REG_CTRL, CTRL_ARM);
+    read_value(`SRE_REG_STATUS, value);
+    generation_before = int'(value[31:16]);
+    next_commit = last_commit_cycle + 300;
+    until_cycle(next_commit + offset - 2);
+    axil_write(MATRIX_FIRST, new_word, resp);
+    expect_eq($sformatf("bresp of the matrix write at offset %0d", offset), resp, `SRE_RESP_OKAY);
+    if (last_commit_cycle != next_commit) wait_commit();
+    expect_eq($sformatf("timer commit with matrix write at offset %0d", offset), last_commit_cycle,
+              next_commit);
+    carry = (offset == -1 || offset == 0) ? next_commit + 1 : next_commit + offset;
+    expect_eq($sformatf("matrix write at offset %0d carried out", offset), write_carry_cycle,
+              carry);
+    read_value(`SRE_REG_STATUS, value);
+    if (offset <= -2) begin
+      expect_eq($sformatf("generation after disarming matrix write at %0d", offset), value[31:16],
+                generation_before);
+      expect_eq($sformatf("active word kept with matrix write at %0d", offset),
+                u_hash.g_column[0].column_reg[31:0], active_before);
+    end else begin
+      expect_eq($sformatf("generation after armed commit, matrix write at %0d", offset),
+                value[31:16], generation_before + 1);
+      expect_eq($sformatf("word loaded with matrix write at %0d", offset), loaded_word_first,
+                word_before);
+      expect_eq($sformatf("active word with matrix write at %0d", offset),
+                u_hash.g_column[0].column_reg[31:0], word_before);
+    end
+    read_expect(MATRIX_FIRST, new_word);
   endtask
 
   // An arm write carried out at commit + offset of a timer swap of length
@@ -1338,10 +1467,10 @@ module tb_sre_epoch #(
     read_expect(MATRIX_FIRST, 32'hA5A5_0001);
     read_expect(MATRIX_FIRST + 12'(16 * (HASH_COLUMNS / 2) + 4 * 2), 32'h1234_5678);
     read_expect(MATRIX_LAST, 32'hDEAD_BEEF);
-    expect_eq("shadow_matrix column 0 word 0", shadow_matrix[31:0], 32'hA5A5_0001);
-    expect_eq("shadow_matrix middle column word 2", shadow_matrix[128*(HASH_COLUMNS/2)+64+:32],
+    expect_eq("shadow column 0 word 0", u_hash.shadow_reg[31:0], 32'hA5A5_0001);
+    expect_eq("shadow middle column word 2", u_hash.shadow_reg[128*(HASH_COLUMNS/2)+64+:32],
               32'h1234_5678);
-    expect_eq("shadow_matrix last column word 3", shadow_matrix[128*(HASH_COLUMNS-1)+96+:32],
+    expect_eq("shadow last column word 3", u_hash.shadow_reg[128*(HASH_COLUMNS-1)+96+:32],
               32'hDEAD_BEEF);
 
     // address and data in either order, BREADY and RREADY held low
@@ -1355,6 +1484,7 @@ module tb_sre_epoch #(
     timed_read(`SRE_REG_CFG_EPOCH_LEN, 32'h0000_6666, 0, 0);
     timed_read(`SRE_REG_CFG_EPOCH_LEN, 32'h0000_6666, 3, 1);
     timed_read(MATRIX_LAST, 32'h0BAD_F00D, 0, 45);
+    timed_read(MATRIX_FIRST, 32'hA5A5_0001, 1, 0);
     timed_read(`SRE_REG_ID, `SRE_ID_VALUE, 2, 30);
 
     // back to back: a write every four cycles, a read every three
@@ -1384,7 +1514,12 @@ module tb_sre_epoch #(
     write_meets_read(`SRE_REG_CFG_EPOCH_LEN, 32'h0000_0777, 32'h0000_0888, 1);
     write_meets_read(`SRE_REG_CFG_EPOCH_LEN, 32'h0000_0888, 32'h0000_0999, 2);
     write_meets_read(`SRE_REG_IRQ_ENABLE, 32'h0, 32'h0000_000A, 1);
-    write_meets_read(MATRIX_FIRST, 32'hA5A5_0001, 32'h5A5A_0002, 1);
+    write_meets_read(MATRIX_FIRST, 32'hA5A5_0001, 32'h5A5A_0002, 0);
+    write_meets_read(MATRIX_FIRST, 32'h5A5A_0002, 32'h5A5A_0003, 1);
+    write_meets_read(MATRIX_FIRST, 32'h5A5A_0003, 32'h5A5A_0004, 2);
+    write_meets_read(MATRIX_FIRST, 32'h5A5A_0004, 32'h5A5A_0005, 3);
+    write_meets_read(MATRIX_LAST, 32'h0BAD_F00D, 32'h0BAD_F00E, 2);
+    write_ok(MATRIX_LAST, 32'h0BAD_F00D);
     write_ok(`SRE_REG_IRQ_ENABLE, 32'h0);
     write_ok(`SRE_REG_CFG_EPOCH_LEN, 32'h0);
     expect_eq("a read and a write met in one cycle", read_meets_write >= 3, 1);
@@ -1488,6 +1623,14 @@ module tb_sre_epoch #(
     shadow_write_at_commit(1, 32'h0000_0015);
     shadow_write_at_commit(2, 32'h0000_0016);
     expect_eq("shadow write cycles held in the window", held_shadow_writes - start, 3);
+    start = held_shadow_writes;
+    matrix_write_at_commit(-3, 32'hC0DE_0001);
+    matrix_write_at_commit(-2, 32'hC0DE_0002);
+    matrix_write_at_commit(-1, 32'hC0DE_0003);
+    matrix_write_at_commit(0, 32'hC0DE_0004);
+    matrix_write_at_commit(1, 32'hC0DE_0005);
+    matrix_write_at_commit(2, 32'hC0DE_0006);
+    expect_eq("matrix write cycles held in the window", held_shadow_writes - start, 3);
 
     // arm writes around a timer commit
     arm_write_at_commit(-2, 1'b0);
@@ -1678,6 +1821,7 @@ module tb_sre_epoch #(
     expect_eq("RREADY held low for 45 cycles", longest_rready_low >= 45, 1);
     expect_eq("CLOSED reads held", closed_reads_waited > 0, 1);
     expect_eq("reads checked against the reference", reads_checked > 1000, 1);
+    expect_eq("active columns checked after every load", matrix_loads > 10, 1);
 
     $display("tb_sre_epoch: %0d checks, %0d errors, %0d writes, %0d reads checked", checks, errors,
              writes_carried, reads_checked);

@@ -12,6 +12,7 @@ module tb_sre_ingress;
   localparam int COLUMNS = 76;
   localparam int MATRIX_W = COLUMNS * KEY_W;
   localparam int MATRIX_WORDS = MATRIX_W / 32;
+  localparam int INDEX_W = 9;
   localparam int CREDITS = 4;
   localparam int RESPONSE_LATENCY = 10;
   localparam int INIT_CYCLES = 30;
@@ -34,51 +35,55 @@ module tb_sre_ingress;
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
-  logic                clk;
-  logic                rst_n;
+  logic               clk;
+  logic               rst_n;
 
-  logic                rec_valid;
-  logic                rec_ready;
-  logic [   REC_W-1:0] rec_data;
-  logic                qry_valid;
-  logic                qry_ready;
-  logic [   QRY_W-1:0] qry_data;
+  logic               rec_valid;
+  logic               rec_ready;
+  logic [  REC_W-1:0] rec_data;
+  logic               qry_valid;
+  logic               qry_ready;
+  logic [  QRY_W-1:0] qry_data;
 
-  logic                init_done;
-  logic                stamp_bank;
-  logic [         1:0] stamp_key_mode;
-  logic                stamp_count_mode;
-  logic [         2:0] stamp_lambda_log2;
-  logic                rsp_credit_return;
-  logic                matrix_load;
-  logic [MATRIX_W-1:0] shadow_matrix;
+  logic               init_done;
+  logic               stamp_bank;
+  logic [        1:0] stamp_key_mode;
+  logic               stamp_count_mode;
+  logic [        2:0] stamp_lambda_log2;
+  logic               rsp_credit_return;
+  logic               matrix_load;
+  logic               matrix_write;
+  logic [INDEX_W-1:0] matrix_write_index;
+  logic [       31:0] matrix_write_data;
+  logic [INDEX_W-1:0] matrix_read_index;
+  logic [       31:0] matrix_read_data;
 
-  logic                op_valid;
-  logic                op_query;
-  logic                op_bank;
-  logic [   KEY_W-1:0] op_key;
-  logic                op_count_mode;
-  logic [         2:0] op_lambda_log2;
-  logic [        15:0] op_increment;
-  logic [        10:0] op_units;
-  logic [        15:0] op_tag;
-  logic                stat_record;
-  logic                stat_filtered;
-  logic                stat_query;
-  logic                stat_bank;
-  logic [        15:0] stat_length;
+  logic               op_valid;
+  logic               op_query;
+  logic               op_bank;
+  logic [  KEY_W-1:0] op_key;
+  logic               op_count_mode;
+  logic [        2:0] op_lambda_log2;
+  logic [       15:0] op_increment;
+  logic [       10:0] op_units;
+  logic [       15:0] op_tag;
+  logic               stat_record;
+  logic               stat_filtered;
+  logic               stat_query;
+  logic               stat_bank;
+  logic [       15:0] stat_length;
 
-  logic                hs_valid;
-  logic                hs_query;
-  logic                hs_bank;
-  logic [   KEY_W-1:0] hs_key;
-  logic                hs_count_mode;
-  logic [         2:0] hs_lambda_log2;
-  logic [        15:0] hs_increment;
-  logic [        10:0] hs_units;
-  logic [        15:0] hs_tag;
-  logic [        43:0] hs_heavy_index;
-  logic [        31:0] hs_light_index;
+  logic               hs_valid;
+  logic               hs_query;
+  logic               hs_bank;
+  logic [  KEY_W-1:0] hs_key;
+  logic               hs_count_mode;
+  logic [        2:0] hs_lambda_log2;
+  logic [       15:0] hs_increment;
+  logic [       10:0] hs_units;
+  logic [       15:0] hs_tag;
+  logic [       43:0] hs_heavy_index;
+  logic [       31:0] hs_light_index;
 
   sre_ingress u_ingress (
       .clk              (clk),
@@ -112,30 +117,34 @@ module tb_sre_ingress;
   );
 
   sre_hash u_hash (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .matrix_load   (matrix_load),
-      .shadow_matrix (shadow_matrix),
-      .op_valid      (op_valid),
-      .op_query      (op_query),
-      .op_bank       (op_bank),
-      .op_key        (op_key),
-      .op_count_mode (op_count_mode),
-      .op_lambda_log2(op_lambda_log2),
-      .op_increment  (op_increment),
-      .op_units      (op_units),
-      .op_tag        (op_tag),
-      .hs_valid      (hs_valid),
-      .hs_query      (hs_query),
-      .hs_bank       (hs_bank),
-      .hs_key        (hs_key),
-      .hs_count_mode (hs_count_mode),
-      .hs_lambda_log2(hs_lambda_log2),
-      .hs_increment  (hs_increment),
-      .hs_units      (hs_units),
-      .hs_tag        (hs_tag),
-      .hs_heavy_index(hs_heavy_index),
-      .hs_light_index(hs_light_index)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .matrix_write      (matrix_write),
+      .matrix_write_index(matrix_write_index),
+      .matrix_write_data (matrix_write_data),
+      .matrix_read_index (matrix_read_index),
+      .matrix_read_data  (matrix_read_data),
+      .matrix_load       (matrix_load),
+      .op_valid          (op_valid),
+      .op_query          (op_query),
+      .op_bank           (op_bank),
+      .op_key            (op_key),
+      .op_count_mode     (op_count_mode),
+      .op_lambda_log2    (op_lambda_log2),
+      .op_increment      (op_increment),
+      .op_units          (op_units),
+      .op_tag            (op_tag),
+      .hs_valid          (hs_valid),
+      .hs_query          (hs_query),
+      .hs_bank           (hs_bank),
+      .hs_key            (hs_key),
+      .hs_count_mode     (hs_count_mode),
+      .hs_lambda_log2    (hs_lambda_log2),
+      .hs_increment      (hs_increment),
+      .hs_units          (hs_units),
+      .hs_tag            (hs_tag),
+      .hs_heavy_index    (hs_heavy_index),
+      .hs_light_index    (hs_light_index)
   );
 
   initial begin
@@ -267,12 +276,15 @@ module tb_sre_ingress;
   bit                       measure;
 
   // epoch manager model
-  config_t                  epoch_config        [$];
+  config_t                  epoch_config             [$];
   config_t                  shadow;
+  config_t                  shadow_target;
   bit                       shadow_armed;
+  int                       word_queue               [$];
   int                       epoch_now;
   int                       epoch_prev;
   int                       swap_countdown;
+  bit                       wrote_last_step;
   int                       init_countdown;
   bit                       hold_init;
   bit                       init_done_prev;
@@ -280,9 +292,9 @@ module tb_sre_ingress;
   int unsigned              first_accesses;
 
   // scoreboard
-  item_t                    accepted_q          [$];
-  op_t                      hs_expect_q         [$];
-  int                       response_due_q      [$];
+  item_t                    accepted_q               [$];
+  op_t                      hs_expect_q              [$];
+  int                       response_due_q           [$];
   int                       last_op_epoch;
   int unsigned              tag_sequence;
 
@@ -300,6 +312,15 @@ module tb_sre_ingress;
   int unsigned              total_filtered;
   int unsigned              total_swaps;
   int unsigned              total_loads_with_op;
+  int unsigned              total_matrix_writes;
+  int unsigned              total_reads_checked;
+  int unsigned              total_reads_forwarded;
+  int unsigned              total_writes_before_load;
+
+  // matrix read-back expected two cycles after the read index is driven
+  bit                       read_pending             [2];
+  logic        [      31:0] read_expected            [2];
+  int                       read_word                [2];
 
   task automatic fail(input string message);
     errors++;
@@ -441,35 +462,45 @@ module tb_sre_ingress;
     void'($urandom(seed));
     $display("seed %0d", seed);
 
-    phase               = PH_START;
-    phase_cycle         = 0;
-    cycle               = 0;
-    errors              = 0;
-    rst_n               = 1'b0;
-    rec_valid           = 1'b0;
-    rec_data            = '0;
-    qry_valid           = 1'b0;
-    qry_data            = '0;
-    init_done           = 1'b0;
-    stamp_bank          = 1'b0;
-    stamp_key_mode      = 2'd0;
-    stamp_count_mode    = 1'b0;
-    stamp_lambda_log2   = 3'd3;
-    rsp_credit_return   = 1'b0;
-    matrix_load         = 1'b0;
-    shadow              = reset_config();
-    shadow_matrix       = shadow.matrix;
-    shadow_armed        = 1'b0;
-    hold_init           = 1'b0;
-    total_records       = 0;
-    total_queries       = 0;
-    total_filtered      = 0;
-    total_swaps         = 0;
-    total_loads_with_op = 0;
-    first_accesses      = 0;
-    init_done_prev      = 1'b0;
-    rst_n_prev          = 1'b0;
-    tag_sequence        = 0;
+    phase                    = PH_START;
+    phase_cycle              = 0;
+    cycle                    = 0;
+    errors                   = 0;
+    rst_n                    = 1'b0;
+    rec_valid                = 1'b0;
+    rec_data                 = '0;
+    qry_valid                = 1'b0;
+    qry_data                 = '0;
+    init_done                = 1'b0;
+    stamp_bank               = 1'b0;
+    stamp_key_mode           = 2'd0;
+    stamp_count_mode         = 1'b0;
+    stamp_lambda_log2        = 3'd3;
+    rsp_credit_return        = 1'b0;
+    matrix_load              = 1'b0;
+    matrix_write             = 1'b0;
+    matrix_write_index       = '0;
+    matrix_write_data        = '0;
+    matrix_read_index        = '0;
+    shadow                   = reset_config();
+    shadow_target            = shadow;
+    shadow_armed             = 1'b0;
+    read_pending             = '{1'b0, 1'b0};
+    wrote_last_step          = 1'b0;
+    hold_init                = 1'b0;
+    total_records            = 0;
+    total_queries            = 0;
+    total_filtered           = 0;
+    total_swaps              = 0;
+    total_loads_with_op      = 0;
+    total_matrix_writes      = 0;
+    total_reads_checked      = 0;
+    total_reads_forwarded    = 0;
+    total_writes_before_load = 0;
+    first_accesses           = 0;
+    init_done_prev           = 1'b0;
+    rst_n_prev               = 1'b0;
+    tag_sequence             = 0;
     set_knobs(PH_START);
   end
 
@@ -480,6 +511,7 @@ module tb_sre_ingress;
     bit    qry_push;
     bit    next_rst_n;
     bit    committing;
+    bit    loading;
     item_t item;
     op_t   expect_op;
 
@@ -608,6 +640,21 @@ module tb_sre_ingress;
       if (matrix_load && op_valid) total_loads_with_op++;
 
       // -----------------------------------------------------------------------
+      // Matrix read-back
+      // -----------------------------------------------------------------------
+      if (read_pending[1]) begin
+        total_reads_checked++;
+        if (matrix_read_data !== read_expected[1]) begin
+          fail($sformatf(
+               "matrix word %0d read back %h, expected %h",
+               read_word[1],
+               matrix_read_data,
+               read_expected[1]
+               ));
+        end
+      end
+
+      // -----------------------------------------------------------------------
       // Handshakes
       // -----------------------------------------------------------------------
       if (rec_push) begin
@@ -651,7 +698,13 @@ module tb_sre_ingress;
         $display("accesses in the first ready cycle after reset or initialization %0d",
                  first_accesses);
         if (first_accesses < 3) fail("first-cycle accesses not exercised");
+        $display("matrix writes %0d, reads checked %0d (%0d of a word written in their cycle)",
+                 total_matrix_writes, total_reads_checked, total_reads_forwarded);
+        $display("armed commits right after a matrix write %0d", total_writes_before_load);
         if (total_loads_with_op == 0) fail("no matrix load met an operation");
+        if (total_reads_forwarded == 0) fail("no read met a write of its word");
+        if (total_writes_before_load == 0) fail("no matrix write in the cycle before a load");
+        if (total_reads_checked < 100000) fail("too few matrix reads checked");
         if (errors != 0) $fatal(1, "FAIL with %0d errors", errors);
         $display("PASS");
         $finish;
@@ -682,6 +735,7 @@ module tb_sre_ingress;
     // -------------------------------------------------------------------------
     epoch_prev = epoch_now;
     committing = 1'b0;
+    loading = 1'b0;
     matrix_load <= 1'b0;
     if (!next_rst_n) begin
       init_done         <= hold_init ? init_done : 1'b0;
@@ -689,7 +743,10 @@ module tb_sre_ingress;
       stamp_key_mode    <= 2'd0;
       stamp_count_mode  <= 1'b0;
       stamp_lambda_log2 <= 3'd3;
-      shadow_matrix     <= shadow.matrix;
+      shadow        = reset_config();
+      shadow_target = shadow;
+      shadow_armed  = 1'b0;
+      word_queue.delete();
     end else if (rst_n) begin
       if (init_countdown > 0) init_countdown--;
       init_done <= hold_init || init_countdown == 0;
@@ -712,13 +769,64 @@ module tb_sre_ingress;
         stamp_count_mode  <= cfg.count_mode;
         stamp_lambda_log2 <= cfg.lambda_log2;
         matrix_load       <= shadow_armed;
+        if (shadow_armed && wrote_last_step) total_writes_before_load++;
+        loading = shadow_armed;
         shadow_armed = 1'b0;
-      end else if (swap_countdown == swap_gap_min / 2 && swap_gap_max != 0) begin
-        // shadow writes stay clear of the commit window
-        shadow       = random_config();
-        shadow_armed = $urandom_range(3) != 0;
-        shadow_matrix <= shadow.matrix;
       end
+    end
+
+    // -------------------------------------------------------------------------
+    // Matrix port
+    // -------------------------------------------------------------------------
+    // A new set is written one word a cycle in random order and armed when
+    // its last word is written. A word is also rewritten in the cycle before
+    // an armed commit, when the load must still see it. A write is never
+    // driven into the cycle of a load.
+    matrix_write <= 1'b0;
+    read_pending[1] = read_pending[0];
+    read_expected[1] = read_expected[0];
+    read_word[1] = read_word[0];
+    read_pending[0] = 1'b0;
+    wrote_last_step = 1'b0;
+    if (next_rst_n && rst_n) begin
+      int write_word;
+      int read_index;
+      write_word = -1;
+      if (word_queue.size() == 0 && !shadow_armed) begin
+        shadow_target = random_config();
+        shadow.key_mode = shadow_target.key_mode;
+        shadow.count_mode = shadow_target.count_mode;
+        shadow.lambda_log2 = shadow_target.lambda_log2;
+        for (int w = 0; w < MATRIX_WORDS; w++) word_queue.push_back(w);
+        word_queue.shuffle();
+      end
+      if (word_queue.size() != 0 && !loading && $urandom_range(3) != 0) begin
+        write_word = word_queue.pop_front();
+        shadow.matrix[32*write_word+:32] = shadow_target.matrix[32*write_word+:32];
+        if (word_queue.size() == 0) shadow_armed = $urandom_range(3) != 0;
+      end else if (shadow_armed && !committing && swap_countdown == 1 && $urandom_range(
+              1
+          ) == 0) begin
+        write_word = int'($urandom_range(MATRIX_WORDS - 1));
+        shadow.matrix[32*write_word+:32] = $urandom;
+      end
+      if (write_word >= 0) begin
+        matrix_write       <= 1'b1;
+        matrix_write_index <= INDEX_W'(write_word);
+        matrix_write_data  <= shadow.matrix[32*write_word+:32];
+        wrote_last_step = 1'b1;
+        total_matrix_writes++;
+      end
+
+      read_index = (write_word >= 0 && $urandom_range(3) == 0) ? write_word :
+          int'($urandom_range(MATRIX_WORDS - 1));
+      if (read_index == write_word) total_reads_forwarded++;
+      matrix_read_index <= INDEX_W'(read_index);
+      read_pending[0]  = 1'b1;
+      read_expected[0] = shadow.matrix[32*read_index+:32];
+      read_word[0]     = read_index;
+    end else begin
+      read_pending[1] = 1'b0;
     end
 
     // -------------------------------------------------------------------------
