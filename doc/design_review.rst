@@ -298,8 +298,12 @@ wrongly. The findings are listed in the following table.
        ``LIGHT_COUNTERS`` 512) elaborates, and initialization then clears
        only part of the heavy table.
      - Moderate
-     - The top checker stops a simulation at an unsupported size.
-     - Synthesis does not check the sizes.
+     - Every unit with size parameters and sre_top instantiate a module that
+       does not exist (``<unit>_size_not_supported``) at an unsupported size,
+       so lint, synthesis and simulation stop at elaboration. The top checker
+       also stops a simulation.
+     - ``make size-check`` runs Verilator, slang and the synthesis front end
+       on five unsupported sizes and one supported size of each unit.
    * - RR-4
      - The tile address and enable pins of the heavy and light RAMs are
        driven through the maintenance mux and the tile-row decode with no
@@ -310,7 +314,10 @@ wrongly. The findings are listed in the following table.
      - Not changed. Registering the tile inputs would add a cycle to the
        read and one entry to each write window.
      - The layouts of sre_heavy and sre_light at a reduced size time both
-       paths with wires, with one tile row to a RAM.
+       paths with wires, with one tile row to a RAM. A layout of sre_light
+       alone at full size (65,536 counters, 256 tiles) was tried twice and
+       did not reach detailed routing, so the paths are not timed with wires
+       at the size where they matter (known issues).
    * - RR-5
      - ``m_axi_wlast`` is unknown after reset in the netlist, because it
        comes from a data flop that is not reset.
@@ -321,8 +328,10 @@ wrongly. The findings are listed in the following table.
      - The read-select and read-valid flops of the RAM wrapper are not
        reset, so ``rd_data`` is unknown until the first read.
      - Minor
-     - Not changed. No control output depends on it before the first read.
-     - ``make gate-x`` checks every control output from X.
+     - Both flops are reset.
+     - The common unit test resets its RAMs in mid-traffic and checks that
+       ``rd_data`` holds from the second reset edge until the next read
+       result. ``make gate-x`` checks every control output from X.
    * - RR-7
      - The accuracy tests pass linear counting on the zero counts plus the
        unflagged heavy entries, where the requirement names the zero counts.
