@@ -119,7 +119,9 @@ lop_query              1      Query
 lop_update             1      Record with a light update
 lop_bank               1      Stamped bank
 lop_count_mode         1      Count mode
-lop_index              32     Light indices, row ``r`` at ``[16r +: 16]``
+lop_index              32     Light indices, row ``r`` at ``[16r +: 16]`` (at
+                              other sizes ``2 log2 C`` bits, row ``r`` at
+                              ``[r log2 C +: log2 C]``)
 lop_units              36     Units to add (record units or eviction units)
 lop_rounding           6      ``64 · units - bytes`` in byte mode, zero otherwise
 lop_tag                16     Query tag

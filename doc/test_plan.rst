@@ -283,54 +283,144 @@ streams, reserve room before each read.
 4. Formal Proofs
 ================
 
-``make formal`` runs SymbiYosys on two harnesses in ``dv/formal/``. The task
-order_prove is proved by k-induction, and every other task is a bounded check
-or a cover search from reset. A failed, undecided or timed-out task fails the
-target.
+``make formal`` runs SymbiYosys on four harnesses in ``dv/formal/``, all at
+2/4/64. The proofs of the heavy part, the light part and their composition
+start from an arbitrary state instead of a reset and a clear. The RAM arrays
+hold arbitrary words, constrained only by what the specification guarantees
+of a reachable table, so saturation, eviction and every λ are reachable in
+the first cycle, and a free operation is issued in every cycle. These tasks
+are proved without bound by k-induction, with lemmas that tie every pipeline
+register to the operation it holds. A failed, undecided or timed-out task
+fails the target.
 
-The core harness drives sre_heavy, sre_light and sre_query at 2/4/64 with a
-pool of four keys whose heavy and light indices are free constants, free
-lengths, units, λ, count mode and tags, one free bank switch, and queries mixed
-in, at one operation per cycle. It clears both banks through the maintenance
-channel and then runs the operations against a sequential reference that
-applies each operation whole in its own cycle to its own tables. Two groups
-of checks can be enabled separately.
+4.1 Harnesses
+-------------
 
-The operation checks compare every light operation and every query result,
-cycle by cycle, with the reference. A tracked key keeps a ghost count, and
-every response for it must be at least that count unless its counters
-saturated.
+The harnesses are listed in the following table.
 
-The table checks read the RAM arrays of both units in place, which is
-possible because every RAM of the formal size is built from flops. The
-design writes a bucket 4 cycles and a light word 8 cycles after the
-reference, so the harness replays the reference writes that late into a
-lagged copy of the tables. In every cycle after the clear, every bucket word
-(key, vote+, vote-, flag, valid and light indices) and every light word of
-both banks must equal the lagged copy. Once no operation has been issued for
-8 cycles, the lost-unit and rounding tallies of both banks and the counts of
-evictions, vote+ saturations and light saturations must equal the reference.
-Invariants 1 and 3 of the specification (section 6.4) are asserted on the
-reference in every cycle, and they reach the design through the word
-equality, as follows.
+==========  =====================  ==========================================================
+Harness     Units                  Stimulus and checks
+==========  =====================  ==========================================================
+heavy       sre_heavy              Free records and queries on a pool of four keys with free
+                                   heavy and light indices, and bank, count mode, λ and
+                                   length free per operation. The candidate set of one key
+                                   in one bank is tracked against a sequential reference of
+                                   section 5.1. Forwarding, writes, light operations, the
+                                   heavy half of the row sum and single ownership
+light       sre_light              Free updates and queries in both banks and count modes,
+                                   units up to their field maximum, with the maintenance
+                                   channel. One tracked word per row RAM against a
+                                   sequential reference. Forwarding, writes, saturation,
+                                   both tallies, the light half of the row sum and the
+                                   query minimum
+inv         sre_heavy, sre_light   Free records and queries with free keys, indices, banks
+                                   and lengths, count mode and λ per bank. The change of the
+                                   row sum made by every operation (section 4.2)
+inv         sre_query              sre_query behind a sequential reference of one tracked
+                                   key. Every response and its estimate bound (section 4.3)
+order       sre_top                Free records, queries, ``m_axis_rsp_tready`` and swap
+                                   commands. Query order (section 4.5)
+==========  =====================  ==========================================================
 
-- Row sum (invariant 1). The reference tables start empty, and a record
-  writes one bucket and at most one counter in each row. The harness asserts
-  that the record changes exactly one counter of each row and that the
-  change of the counter, the lost units, the rounding tally in byte mode and
-  the vote+ of the written bucket adds up to the increment of the record.
-  The sum therefore equals the epoch total after every step. A sum over all
-  counters in every cycle is out of reach of the solver.
-- Single ownership (invariant 3). No key owns more than one valid bucket of
-  a bank in the reference tables in any cycle.
-- Table equality. The bucket and light words of the design equal those of
-  the reference, so the design satisfies invariants 1 and 3 whenever the
-  pipeline is quiet.
+4.2 Row Sum
+-----------
 
-The read-back tasks core_state and core_state_bytes of ``make formal-deep``
-also read one word at a free address and bank through the maintenance port
-after the drain, and compare it with the reference. Because the address is
-free, a pass covers every word.
+Invariant 1 of the specification (section 6.4) is proved as a statement
+about single operations. For a bank and a row, let ``C`` be the sum of the
+row's counters, ``L`` its lost tally, ``R`` the rounding tally and ``V`` the
+sum of vote+ over the valid buckets. The scale ``s`` is 1 in packet mode and
+64 in byte mode, and a bank holds one epoch, so every operation of a bank
+carries the same count mode. The proofs establish the following, every
+quantity taken modulo 2^48.
+
+1. Heavy half (heavy_prove). Every record changes ``V`` by the vote+ change
+   of the one bucket it writes, and that change plus ``s·u - r`` equals its
+   increment, where ``u`` and ``r`` are the units and rounding it hands to
+   the light part (both zero without an update). Vote+ overflow, eviction in
+   both count modes and installs into empty buckets are included.
+2. Light half (light_prove). An update of ``u`` units changes ``C + L`` of
+   each row by exactly ``u``, including saturation at 255 and 65,535, and
+   changes ``R`` by ``r`` in byte mode and by nothing in packet mode.
+3. Glue (inv_row_sum). The light part receives exactly the units, rounding,
+   bank and count mode that the heavy part handed over, in operation order.
+   A zero-unit update carries no rounding, a packet-mode operation carries no
+   rounding, a query changes nothing, and no bank's tallies move while none of
+   its operations reaches the tally stage. With the heavy half taken as
+   proved, the composed statement ``s·(ΔC + ΔL) - ΔR + ΔV = inc`` holds for
+   each row and every record, where every change is taken as the pipeline
+   makes it (vote+ against the bucket the decision used, the counter against
+   the word the add used, the tallies against their value before the add).
+4. Forwarding (heavy_prove and light_prove). The words the pipelines decide
+   on and add to equal the sequential reference after all earlier operations,
+   and every RAM write equals the reference's write. The changes of item 3
+   are therefore changes of the stored tables.
+
+A cleared bank has ``C = L = R = V = 0`` and zero totals. Each record adds its
+increment to both sides of ``s·(C + L) - R + V = total``, and queries and
+filtered records change neither side, so the statement holds after every
+operation by induction over the operations of the epoch. Operations leave
+every stage in order, one per cycle, so it holds for the tables once the last
+operation has passed its tally stage.
+
+The task inv_row_sum takes the heavy half at the light operation as an
+assumption, because the induction would otherwise have to reach back through
+the decision bypass. inv_row_sum_bmc drops the assumption and asserts the
+heavy half and the composed statement together, from reset with arbitrary
+RAM contents, as a bounded check.
+
+4.3 Estimate Bound
+------------------
+
+Invariant 2 is proved in task inv_estimate on a sequential reference that
+keeps only the tracked key's candidate buckets (valid bit, owner, flag and
+vote+) and its two light counters in one bank, together with a ghost count of
+the key's true count. The key's own records follow the rules of the
+specification, section 5.1, except that a charge or an eviction may pick
+either full bucket. Other keys may do to these buckets and counters anything
+the rules allow: install into an empty bucket with either flag, set the flag
+of a bucket they hold, evict the tracked key (which moves its units to its
+counters) and add any units to either counter. Queries of the tracked key go
+through sre_query with the reference's found, flag, vote+ and light minimum,
+which the heavy and light proofs show to equal the design's.
+
+The following invariants are assumed of the first state and proved for every
+later one. Once the key's vote+ overflows or a counter loses units, the
+bound is no longer required.
+
+- An empty bucket holds no owner, flag or vote+, and a counter never exceeds
+  its maximum.
+- The key holds at most one bucket (invariant 3).
+- Every candidate bucket below the one the key holds is valid.
+- While the key is absent and its count is not zero, every empty candidate
+  bucket has a flagged valid bucket below it. An install with a clear flag
+  therefore finds the key's count nowhere else.
+- The estimate of section 8.1 is at least the ghost count.
+
+Every response must equal the response beat of section 8.2 formed from the
+reference, in query order, and its estimate must be at least the ghost count
+at the query. The task closes at depth 2. inv_estimate_cover reaches a
+response for the key after its eviction by another key and its reinstall
+behind the flagged bucket (the case of finding DD-1), with the estimate equal
+to the count.
+
+4.4 Single Ownership
+--------------------
+
+Invariant 3 is proved by heavy_prove for the tracked key, whose indices are
+free, so every candidate set is covered. It owns at most one valid bucket in
+the RAM words and in the reference view that includes the write now at HW,
+in every cycle. This includes the eviction of the key and its reinstall
+behind the flagged bucket (finding DD-1), which heavy_cover reaches within
+three cycles. inv_estimate proves the same on the reference of section 4.3.
+
+heavy_prove cuts the precomputed sums, eviction tests and vote+ order of the
+HF stage and assumes, at HD, that each equals the formula of the
+specification on the bucket as the operation ahead leaves it. The five arith
+tasks prove exactly these relations of sre_heavy_fetch on free inputs, in
+one combinational step, so the pair is sound.
+
+4.5 Query Order
+---------------
 
 The order harness drives sre_top at 2/4/64 with free records, free queries
 and tags, a free ``m_axis_rsp_tready`` and swap commands. Any query can be
@@ -345,80 +435,128 @@ lemmas that tie the ingress credits and the response FIFO to the held count.
 order checks the same at full tag width to depth 40, with the whole stalled
 beat and epoch numbers that never go back.
 
+4.6 Tasks
+---------
+
 The CI tasks are listed in the following table. The times are wall-clock
-seconds of single runs with two tasks at a time on a machine shared with
-other jobs at a load average of 10 to 15 on 8 cores. A run of the core tasks
-took 25 minutes this way.
+seconds of one ``make formal`` run at ``FORMAL_JOBS=4`` on a machine shared
+with layout and synthesis runs. The whole run took 649 seconds.
 
-======================  =====  =================================================  ======
-Task                    Depth  Stimulus and checks                                Time
-======================  =====  =================================================  ======
-core_packet             26     Up to two free operations in packet mode,          558
-                               operation checks
-core_bytes              26     The same in byte mode. No light update is          617
-                               reached, so rounding is never compared
-core_reinstall          29     The DD-1 shape (F evicted by G and back behind     439
-                               it) in packet mode with free lengths, λ and
-                               indices, operation and table checks
-core_evict_bytes        29     F, H and G on shared buckets, then queries of F    526
-                               and G, in byte mode, operation and table checks
-core_evict_query        29     A query for a key evicted by the record just       128
-                               ahead of it, operation checks
-core_cover              32     The cover statements of the core harness, both     36
-                               count modes
-core_reinstall_cover    29     Cover of the DD-1 re-install                       19
-core_packet_cover       26     At the parameters of core_packet, a compared       24
-                               response for the tracked key, found
-core_bytes_cover        26     The same in byte mode                              25
-core_evict_query_cover  29     At the parameters of core_evict_query, the         13
-                               compared response for the evicted tracked key
-core_evict_bytes_cover  29     At the parameters of core_evict_bytes, a           39
-                               compared light update with rounding for an
-                               eviction and for a charge, and the compared
-                               response for the evicted tracked key, taken
-                               from its light counters
-order_prove             20     Query order by k-induction (closes at 15),         46
-                               two-bit tags
-order                   40     Query order at full tag width, whole stalled beat  246
-                               held, epochs never go back
-order_cover             64     Cover of 2, 3 and 4 held queries, the second       246
-                               tracked query answered after the first, a
-                               31-cycle wait and a new epoch
-======================  =====  =================================================  ======
+==================  ========  ==============  ======  =================================================
+Task                Engine    Mode, depth     Time    Checks
+==================  ========  ==============  ======  =================================================
+heavy_prove         bitwuzla  prove, 4        649     Forwarding, writes, light operations, heavy half
+                                                      of the row sum, single ownership
+heavy_arith_charge  bitwuzla  bmc, 1          165     HF sums and tests of a charged bucket
+heavy_arith_grow    bitwuzla  bmc, 1          36      HF sums and tests of a grown bucket
+heavy_arith_plain   bitwuzla  bmc, 1          13      HF sums and tests of an untouched bucket
+heavy_arith_fresh   bitwuzla  bmc, 1          12      HF sums and tests of a freshly installed bucket
+heavy_arith_flags   bitwuzla  bmc, 1          12      Key match and lower flags
+heavy_cover         bitwuzla  cover, 12       42      Evictions at λ 2 and 32, vote+ overflow, vote-
+                                                      saturation, a flagged install, rounded evictions
+                                                      and charges, the DD-1 reinstall, forwarding at
+                                                      each distance
+core_reinstall      bitwuzla  bmc, 29         267     Clear of both banks through the maintenance ports,
+                                                      then every bucket and light word equal to the
+                                                      reference through a reinstall after eviction
+order               bitwuzla  bmc, 40         315     Query order at full tag width, stalled beat held,
+                                                      epochs never go back
+order_cover         yices     cover, 64       205     2, 3 and 4 held queries, the second tracked query
+                                                      answered after the first, a 31-cycle wait and a
+                                                      new epoch
+light_prove         yices     prove, 4        211     Forwarding, writes, saturation, both tallies,
+                                                      light half of the row sum, query minimum
+light_cover         yices     cover, 12       12      Forwarding from each window entry, lost units in
+                                                      both modes and across a clear, rounding, a query
+                                                      at the packet maximum, a maintenance read
+inv_row_sum         yices     prove, 4        79      Glue and the composed row sum of every operation
+order_prove         yices     prove, 20       46      Query order at two-bit tags
+inv_estimate        bitwuzla  prove, 2        10      Estimate bound, response beat and order
+inv_row_sum_cover   yices     cover, 13       19      Records that lose units in either row, a rounded
+                                                      byte-mode eviction, a vote+ overflow, a packet
+                                                      eviction of more than 255 units
+inv_estimate_cover  yices     cover, 24       2       Responses found with and without flag and not
+                                                      found, one after the DD-1 reinstall with the
+                                                      estimate equal to the count, a full FIFO
+==================  ========  ==============  ======  =================================================
 
-The table checks are solved by bitwuzla, which handles the 128-bit key fields
-far faster than yices. All other tasks use yices.
+The core tasks start from reset and a clear and check at most two free
+operations or a fixed shape of five or six. The proofs above make every check
+of theirs without bound and from any reachable table, including the DD-1
+reinstall, a query behind the eviction of its key and the rounded byte-mode
+eviction and charge, with one exception. Their opening clear runs through the
+heavy maintenance port, which heavy_prove keeps idle. core_reinstall, which
+clears both banks and then compares every bucket and light word with the
+reference, therefore stays in ``make formal``. Ten of the eleven earlier CI
+tasks of the core harness (core_packet, core_bytes, core_evict_query,
+core_evict_bytes and their six cover tasks) are replaced and run only in
+``make formal-deep``, with the other core tasks, inv_row_sum_bmc and the
+single-mode heavy proofs prove_packets and prove_bytes, which heavy_prove
+covers.
+
+4.7 Limits
+----------
 
 The proofs leave the following out.
 
-- Invariants 1 and 3 and the table equality are checked in CI, to depth 29,
-  only for the two fixed shapes, one in each count mode. The tasks
-  core_packet_tables and core_bytes_tables of ``make formal-deep`` check the
-  tables for two free operations.
-- No table task saturates a light counter, so the lost-unit tally stays zero
-  wherever the row sum is checked. Light saturation is reached only by
-  core_cover, which runs no table checks.
-- Vote+ stays below 2^19 within these depths, so every task checks the
-  unsaturated vote+ range only, and the 41-bit eviction compare of DR-6 is
-  exercised only with the small products reachable there.
-- No free run in CI reaches a light update. With two sub-tables a record
-  goes to the light part only when both buckets of its set hold other keys,
-  which takes a third record, or when its vote+ overflows, which two records
-  cannot do. The units and the rounding of byte-mode light updates are
-  therefore compared in CI only by core_evict_bytes, and
-  core_evict_bytes_cover shows that it reaches a rounded eviction and a
-  rounded charge. The only three-operation task, core_packet3 of
-  ``make formal-deep``, runs in packet mode.
+- The heavy half of the row sum enters inv_row_sum as an assumption at the
+  light operation. It is proved by heavy_prove on its pool of four keys, and
+  the composed statement with the heavy half asserted is checked from reset
+  with arbitrary RAM contents only by inv_row_sum_bmc of ``make formal-deep``,
+  to depth 20, which took 1,306 seconds on its own. There the heavy half is
+  checked for the operations of the first 14 cycles, three read-to-write
+  windows of the heavy part, and the composed statement for those of the
+  first 9.
+- The row sum over a whole bank is never formed by a solver. It follows from
+  the per-operation statements by the argument of section 4.2.
+- inv_row_sum ties the tally clears low and keeps the maintenance port idle.
+  The light proof covers both, and a bank is cleared only after its last
+  operation has drained.
+- The estimate bound is proved for queries only. The export carries the same
+  words, and the estimate that software forms from an exported slot is not
+  checked formally.
+- The estimate reference keeps one bank. The other bank's operations never
+  reach the tracked buckets and counters, which the heavy and light proofs
+  show for their tracked words.
+- The heavy maintenance port (clear and read-back) is checked formally only
+  from reset, by core_reinstall and the deep core tasks (section 4.6). The light proof covers the light
+  maintenance port, with at least six cycles from an operation to a
+  maintenance access of its bank and four back. The design needs about three
+  and two, and the system gives the 16-cycle drain.
+- The heavy and light proofs reset only in the first cycle.
 - The order harness gives every record the same key with zero matrices, so
   every record hits one bucket set. Export stays disabled, the only AXI4-Lite
   traffic is swap writes, and the only reset is at the start. order_prove
   holds at two-bit tags, and the full-width check and the epoch order are
   bounded at depth 40, which holds at most two queries.
-- The maintenance read path is checked only by core_state and
-  core_state_bytes of ``make formal-deep``.
+- Every RAM of the formal size is built from flops, so the tiled macro path
+  of the RAM wrapper is covered only in simulation.
 
-The same properties run as concurrent assertions in simulation: forwarding
-against a sequential mirror, per-operation conservation and single ownership
-in the heavy and light checkers, and the ghost count and the response order
-in ``dv/checkers/sre_top_checker.sv``.
+4.8 Simulation Copies
+---------------------
 
+Each property also runs as a concurrent assertion in the bound checkers,
+in every unit and top-level test. The copies are listed in the following
+table.
+
+=============================  ==================  ============================================
+Property                       Checker             Assertions
+=============================  ==================  ============================================
+Forwarding, heavy              sre_heavy_checker   a_forward_hf, a_forward_hd against a
+                                                   sequential mirror kept from the RAM write
+                                                   ports, a_install_fields, a_install_flag
+Forwarding, light              sre_light_checker   a_forward_word, a_forward_la against a
+                                                   sequential mirror
+Row sum, heavy half            sre_heavy_checker   a_sum_conserved
+Row sum, light half            sre_light_checker   a_sum_conserved, a_rounding_conserved
+Row sum, glue                  sre_heavy_checker   a_query_no_update, a_rounding_packets,
+                                                   a_rounding_zero_units
+Row sum, composed              sre_top_checker     a_row_sum_record, a_row_sum_query
+Estimate bound                 sre_top_checker     a_no_underestimate, a ghost count of every
+                                                   key per epoch against every response
+Estimate bound, its lemmas     sre_heavy_checker,  a_flag_kept, a_lower_occupied,
+                               sre_light_checker   a_counters_never_fall
+Response formation             sre_query_checker   a_rsp_expected
+Single ownership               sre_heavy_checker   a_key_single_owner, a_written_key_single_owner
+Query order                    sre_top_checker     a_rsp_order
+=============================  ==================  ============================================

@@ -588,6 +588,61 @@ module sre_heavy_checker #(
       !stat_vplus_sat && lop_count_mode);
 
   // ---------------------------------------------------------------------------
+  // Light operation as the light part takes it
+  // ---------------------------------------------------------------------------
+  // The light part adds the rounding only with a counter write, which a
+  // zero-unit update never makes, and never in packet mode.
+  a_query_no_update :
+  assert property (@(posedge clk) disable iff (!rst_n) lop_valid && lop_query |-> !lop_update)
+  else $error("sre_heavy: query hands an update to the light part");
+
+  a_rounding_packets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lop_valid && !lop_query && lop_count_mode == `SRE_COUNT_PACKETS |-> lop_rounding == '0)
+  else $error("sre_heavy: packet-mode light operation carries rounding %0d", lop_rounding);
+
+  a_rounding_zero_units :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lop_valid && lop_update && lop_units == '0 |-> lop_rounding == '0)
+  else $error("sre_heavy: zero-unit update carries rounding %0d", lop_rounding);
+
+  // ---------------------------------------------------------------------------
+  // Bucket history of a key
+  // ---------------------------------------------------------------------------
+  // The estimate bound rests on two facts. A bucket that held a key never
+  // becomes empty and never loses its flag within an epoch, and a stored key
+  // has every candidate bucket in a lower sub-table occupied.
+  logic [BUCKET_W-1:0] write_previous;
+  logic                write_previous_known;
+
+  always_comb begin
+    write_previous       = '0;
+    write_previous_known = 1'b0;
+    for (int t = 0; t < TABLES; t++) begin
+      if (hw_table[t]) begin
+        write_previous       = mirror[hw_bank][t][hw_heavy_index[t*IDX_W+:IDX_W]];
+        write_previous_known = known[hw_bank][t][hw_heavy_index[t*IDX_W+:IDX_W]];
+      end
+    end
+  end
+
+  a_flag_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_write && write_previous_known && write_previous[VALID_BIT] &&
+          write_previous[FLAG_BIT] |-> hw_word[VALID_BIT] && hw_word[FLAG_BIT])
+  else $error("sre_heavy: write clears the flag of a valid bucket");
+
+  a_lower_occupied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hd_valid && |hd_match |-> ((hd_match - 1'b1) & ~hd_occupied) == '0)
+  else $error("sre_heavy: key %h held in %b with lower buckets %b", hd_key, hd_match, hd_occupied);
+
+  c_flag_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pipe_write && write_previous_known && write_previous[VALID_BIT] &&
+      write_previous[FLAG_BIT] && hw_charge);
+
+  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_forward_young :

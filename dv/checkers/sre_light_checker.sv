@@ -524,6 +524,36 @@ module sre_light_checker #(
   else $error("sre_light: maintenance read data differs from the sequential words");
 
   // ---------------------------------------------------------------------------
+  // Counters never fall
+  // ---------------------------------------------------------------------------
+  // A light minimum that never falls within an epoch is what keeps an evicted
+  // or charged key's estimate from dropping.
+  logic [ROWS-1:0] counters_kept;
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      logic [63:0] previous;
+      previous = mirror[op_hist[3].bank][r][op_hist[3].index[IDX_W*r+3+:ADDR_W]];
+      counters_kept[r] = 1'b1;
+      if (!known[op_hist[3].bank][r][op_hist[3].index[IDX_W*r+3+:ADDR_W]]) begin
+        continue;
+      end
+      for (int lane = 0; lane < 8; lane++) begin
+        if (counter_of(row_lw_word[64*r+:64], op_hist[3].mode, 3'(lane)) <
+            counter_of(previous, op_hist[3].mode, 3'(lane))) begin
+          counters_kept[r] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_counters_never_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live >= 3 && op_hist[3].write |-> &counters_kept)
+  else $error("sre_light: update at index %h lowers a counter in rows %b", op_hist[3].index,
+              ~counters_kept);
+
+  // ---------------------------------------------------------------------------
   // Sum conservation of an update
   // ---------------------------------------------------------------------------
   // In each row, the change of the addressed counter at the LW write plus the

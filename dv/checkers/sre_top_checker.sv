@@ -2,6 +2,8 @@
 // sre_top_checker.sv : response order and estimate bound at the sre_top ports
 // =============================================================================
 
+`include "sre_defs.vh"
+
 module sre_top_checker #(
     parameter int HEAVY_TABLES   = 4,
     parameter int HEAVY_DEPTH    = 2048,
@@ -33,7 +35,25 @@ module sre_top_checker #(
     input logic         m_axi_awvalid,
     input logic         m_axi_wvalid,
     input logic         m_axi_wlast,
-    input logic         m_axi_bready
+    input logic         m_axi_bready,
+
+    // operation at HR, its bucket write and its light words and tallies
+    input logic         hs_valid,
+    input logic         hs_query,
+    input logic         hs_bank,
+    input logic         hs_count_mode,
+    input logic [ 15:0] hs_increment,
+    input logic         hd_old_valid,
+    input logic [ 35:0] hd_old_vote_plus,
+    input logic         hw_write,
+    input logic [ 35:0] hw_vote_plus,
+    input logic [127:0] la_base_word,
+    input logic [  1:0] lw_write,
+    input logic [127:0] lw_word,
+    input logic [  1:0] tally_clear,
+    input logic [ 95:0] light_lost0,
+    input logic [ 95:0] light_lost1,
+    input logic [ 95:0] light_rounding
 );
 
   localparam int CREDITS = 4;
@@ -396,6 +416,120 @@ module sre_top_checker #(
   end
 
   // ---------------------------------------------------------------------------
+  // Row sum change of a record
+  // ---------------------------------------------------------------------------
+  // Each record must change every row's counters plus lost tally, scaled to
+  // bytes in byte mode, minus the rounding tally, plus the vote+ of its bucket
+  // by exactly its increment. Changes are taken as the pipeline makes them,
+  // vote+ against the bucket the decision used, counters against the word the
+  // add used, and tallies against their value before the add.
+  localparam int ROW_SUM_LAST = 9;
+  localparam longint TALLY_MASK = (64'd1 << 48) - 1;
+
+  typedef struct {
+    bit          valid;
+    bit          query;
+    bit          bank;
+    bit          bytes;
+    longint      increment;
+    bit          old_valid;
+    longint      old_vote_plus;
+    longint      heavy_change;
+    longint      base_sum[2];
+    longint      light_change[2];
+    logic [47:0] lost_before[2];
+    logic [47:0] rounding_before;
+  } row_op_t;
+
+  row_op_t row_hist[0:ROW_SUM_LAST];
+
+  function automatic longint word_sum(logic [63:0] word, bit bytes);
+    longint sum;
+    sum = 0;
+    for (int lane = 0; lane < (bytes ? 4 : 8); lane++) begin
+      sum += bytes ? longint'(word[16*lane+:16]) : longint'(word[8*lane+:8]);
+    end
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    row_op_t issued;
+    issued = row_hist[0];
+    issued.valid     = rst_n && hs_valid;
+    issued.query     = hs_query;
+    issued.bank      = hs_bank;
+    issued.bytes     = hs_count_mode;
+    issued.increment = longint'(hs_increment);
+    row_hist[0] <= issued;
+    for (int k = 1; k <= ROW_SUM_LAST; k++) begin
+      row_hist[k] <= row_hist[k-1];
+    end
+    row_hist[3].old_valid     <= hd_old_valid;
+    row_hist[3].old_vote_plus <= longint'(hd_old_vote_plus);
+    row_hist[4].heavy_change  <= !hw_write ? 0 :
+        longint'(hw_vote_plus) - (row_hist[3].old_valid ? row_hist[3].old_vote_plus : 0);
+    for (int r = 0; r < 2; r++) begin
+      row_hist[7].base_sum[r]     <= word_sum(la_base_word[64*r+:64], row_hist[6].bytes);
+      row_hist[8].light_change[r] <= !lw_write[r] ? 0 :
+          word_sum(lw_word[64*r+:64], row_hist[7].bytes) - row_hist[7].base_sum[r];
+    end
+    row_hist[9].lost_before[0]  <= tally_clear[row_hist[8].bank] ? 48'd0 :
+        light_lost0[48*row_hist[8].bank+:48];
+    row_hist[9].lost_before[1]  <= tally_clear[row_hist[8].bank] ? 48'd0 :
+        light_lost1[48*row_hist[8].bank+:48];
+    row_hist[9].rounding_before <= tally_clear[row_hist[8].bank] ? 48'd0 :
+        light_rounding[48*row_hist[8].bank+:48];
+    if (!rst_n) begin
+      for (int k = 0; k <= ROW_SUM_LAST; k++) begin
+        row_hist[k].valid <= 1'b0;
+      end
+    end
+  end
+
+  row_op_t     row_done;
+  logic [ 1:0] row_conserved;
+  logic [47:0] rounding_change;
+
+  always_comb begin
+    logic [47:0] lost_now[2];
+    row_done        = row_hist[ROW_SUM_LAST];
+    lost_now[0]     = light_lost0[48*row_done.bank+:48];
+    lost_now[1]     = light_lost1[48*row_done.bank+:48];
+    rounding_change = light_rounding[48*row_done.bank+:48] - row_done.rounding_before;
+    for (int r = 0; r < 2; r++) begin
+      longint light_side;
+      light_side = row_done.light_change[r] + longint'(48'(lost_now[r] - row_done.lost_before[r]));
+      row_conserved[r] = (((row_done.bytes ? light_side * 64 : light_side) -
+                           longint'(rounding_change) + row_done.heavy_change) & TALLY_MASK) ==
+          (row_done.increment & TALLY_MASK);
+    end
+  end
+
+  a_row_sum_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_done.valid && !row_done.query |-> &row_conserved)
+  else
+    $error(
+        "sre_top: record of increment %0d changes rows %b by other amounts (vote+ %0d, counters %0d %0d, rounding %0d)",
+        row_done.increment,
+        ~row_conserved,
+        row_done.heavy_change,
+        row_done.light_change[0],
+        row_done.light_change[1],
+        rounding_change
+    );
+
+  a_row_sum_query :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_done.valid && row_done.query |-> row_done.heavy_change == 0 &&
+          row_done.light_change[0] == 0 && row_done.light_change[1] == 0)
+  else $error("sre_top: query changes a bucket or a counter");
+
+  c_row_sum_eviction :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      row_done.valid && !row_done.query && row_done.bytes && row_done.heavy_change < 0);
+
+  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_rsp_tracked :
@@ -441,5 +575,21 @@ bind sre_top sre_top_checker #(
     .m_axi_awvalid    (m_axi_awvalid),
     .m_axi_wvalid     (m_axi_wvalid),
     .m_axi_wlast      (m_axi_wlast),
-    .m_axi_bready     (m_axi_bready)
+    .m_axi_bready     (m_axi_bready),
+    .hs_valid         (hs_valid),
+    .hs_query         (hs_query),
+    .hs_bank          (hs_bank),
+    .hs_count_mode    (hs_count_mode),
+    .hs_increment     (hs_increment),
+    .hd_old_valid     (|(u_heavy.u_decide.target & u_heavy.u_decide.occupied)),
+    .hd_old_vote_plus (u_heavy.u_decide.target_vote_plus),
+    .hw_write         (|u_heavy.hw_table_reg),
+    .hw_vote_plus     (u_heavy.hw_word_reg[`SRE_BKT_VPLUS_LSB+:`SRE_VOTE_W]),
+    .la_base_word     ({u_light.g_row[1].u_row.base_word, u_light.g_row[0].u_row.base_word}),
+    .lw_write         ({u_light.g_row[1].u_row.lw_write_reg, u_light.g_row[0].u_row.lw_write_reg}),
+    .lw_word          ({u_light.g_row[1].u_row.lw_word_reg, u_light.g_row[0].u_row.lw_word_reg}),
+    .tally_clear      (tally_clear),
+    .light_lost0      (light_lost0),
+    .light_lost1      (light_lost1),
+    .light_rounding   (light_rounding)
 );

@@ -15,8 +15,12 @@ order_cover: mode cover
 order_cover: depth 64
 timeout 2400
 
+# bitwuzla takes the full-width check to depth 40 in minutes, where yices
+# stalls in the last steps
 [engines]
-smtbmc yices
+order_prove: smtbmc yices
+order: smtbmc bitwuzla
+order_cover: smtbmc yices
 
 [script]
 order_prove: read_slang -f sre_formal_order.f -G TAG_BITS=2 -G FULL_PAYLOAD=0 -G LEMMAS=1
