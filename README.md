@@ -37,7 +37,8 @@ not built yet.
   that takes address and data in either order, 512-bit AXI4 write master.
 - Size parameters `HEAVY_TABLES`, `HEAVY_DEPTH` and `LIGHT_COUNTERS` on
   `sre_top` and every unit under it (defaults 4, 2,048 and 65,536), with the
-  sizes readable in the GEOMETRY register.
+  sizes readable in the GEOMETRY register. An unsupported size stops
+  elaboration in simulation, lint and synthesis (`make size-check`).
 - Four key modes (IPv4 5-tuple, IPv6 /64 pair, source address, destination
   address) with a version filter, and packet or byte counting.
 - Heavy part of four sub-tables of 2,048 buckets per bank, read in parallel,
@@ -49,7 +50,9 @@ not built yet.
   four response credits taken at the handshake.
 - Two banks swapped by a timer or by command, armed shadow configuration with
   a generation number, deferred swaps while the old bank is exported. A timer
-  epoch that does not wait lasts exactly its programmed length.
+  epoch that does not wait lasts exactly its programmed length. The hash unit
+  holds the shadow and active H3 matrices and takes matrix accesses from the
+  CSR block over a 32-bit register port.
 - Export of each closed epoch into a descriptor ring: heavy buckets, optional
   light array, and a 64-byte completion record with the zero counts for linear
   counting, tallies and totals. The export buffers its beats in
@@ -152,11 +155,13 @@ multiply driven net. `make formal` runs the SymbiYosys proofs of the sketch.
 `make mutants-ci` applies each mutant of `dv/mutants/mutants.tsv` to a copy of
 the tree and runs its test there. `.ci/run` installs what it needs, runs lint,
 elab, test, coverage, formal and the mutants, and prints the time of each
-stage. On a clean clone with an empty HOME it took 1,652 s with both
-blocks: lint 27 s, elab 15 s, test 524 s, coverage 2 s and the mutants
-1,084 s (60 mutants and the equivalence proof of M56), with the formal tasks
-(288 s) running beside the mutants. `make synth`, `make synth-tcpm`,
-`make pnr`, `make gate-x` and `make gate-test` run outside CI.
+stage. On a clean clone with an empty HOME it took 2,240 s with both
+blocks: lint 23 s, elab 13 s, test 870 s, coverage 2 s and the mutants
+1,332 s (60 mutants and the equivalence proof of M56), with the formal tasks
+(578 s) running beside the mutants. Two unit layouts shared the machine
+during that run. `make synth`, `make synth-tcpm`,
+`make pnr`, `make pnr-insertion`, `make size-check`, `make gate-x` and
+`make gate-test` run outside CI.
 
 ## Measured results of the sketch
 
@@ -197,8 +202,8 @@ estimate against 3%. The zero counts alone miss the target on all three
 traces, which is listed in the known issues. `make accuracy` runs all three,
 and `make test` runs them too.
 
-`make coverage` reported 100% of the sketch RTL's line points (267 of 267)
-and of its branch points (478 of 478), against a threshold of 90% each, all
+`make coverage` reported 100% of the sketch RTL's line points (268 of 268)
+and of its branch points (492 of 492), against a threshold of 90% each, all
 21 cover points of the sketch's test plan and every cover property of the
 bound checkers hit. Three line points of the sketch are waived with their
 reasons in `dv/coverage_waivers.txt` (the unreachable default arm of the
@@ -210,28 +215,41 @@ The mutant table `dv/mutants/mutants.tsv` holds 30 one-line faults drawn by
 `scripts/draw_mutants.py` (15 in control logic, 15 in datapath logic, across
 all eight units). These are deliberate test bugs, each applied to a copy of
 the tree and run against the test named in its row. `make mutants-ci`
-killed all 30 on this release. Nineteen of them sit on lines that moved
+killed all 30 on this release. Twenty-one of them sit on lines that moved
 since the draw, and the script finds each by its text.
 
 ### Formal proofs
 
-`make formal` runs fourteen SymbiYosys tasks at two sub-tables of four
-buckets and 64 light counters. Query order is proved without bound by
-k-induction in `order_prove`, at two-bit tags, and checked at full tag width
-to depth 40. The other tasks are bounded checks and cover searches from reset
-(depths 26 to 64). With at most two free operations, or a fixed shape of five
-or six, light operations and query results equal a sequential reference cycle
-by cycle in both count modes, and a tracked key is never underestimated
-(including the re-install of review finding DD-1 and a query behind the
-eviction of its key). In the two table tasks, one shape in each count mode,
-every bucket and light word of both banks equals a lagged copy of the
-reference tables in every cycle, the tallies match once the pipeline is
-quiet, and the row sum (invariant 1) and single ownership (invariant 3) hold
-on the reference in every cycle, so they hold for the design's tables too.
-Two free operations never reach a light update, so the byte-mode light
-results are covered from the eviction shape (`core_evict_bytes_cover`). All
-fourteen passed in a CI run on a clean clone, the longest (core_evict_bytes)
-in 574 s. The test plan lists each task and what it leaves out.
+`make formal` runs 17 SymbiYosys tasks at two sub-tables of four buckets and
+64 light counters. The harnesses of the heavy part, the light part and their
+composition start from arbitrary RAM contents, constrained only by what the
+specification guarantees of a reachable table, and issue a free operation in
+every cycle, so saturation, eviction and every λ are reachable at any depth.
+k-induction proves the following without bound:
+
+- Forwarding equivalence of both parts. Every word the heavy pipeline decides
+  on and every word the light pipeline adds to equals a sequential reference
+  after all earlier operations, and every RAM write equals the reference's.
+- Single ownership of a key's candidate buckets, including the reinstall of
+  review finding DD-1 (invariant 3).
+- The row sum (invariant 1) as per-operation conservation, in a heavy half, a
+  light half and the glue between them, with saturation of light counters
+  and of vote+.
+- The estimate bound through sre_query (invariant 2).
+- Query order, at two-bit tags (also checked at full width to depth 40).
+
+The heavy proof cuts the sums and eviction margins of its fetch stage and
+assumes their formulas, which five combinational tasks prove on the fetch
+logic, so it holds only together with them. The heavy maintenance port is
+idle in the new proofs, so the bounded task core_reinstall, which clears both
+banks from reset and then compares every table word with the reference,
+stays in the set. All 17 passed in 649 s at `FORMAL_JOBS=4` on a machine
+shared with layout runs, heavy_prove being the longest, and in 578 s beside
+the mutants in the CI run above. Each property
+also runs as concurrent assertions in the heavy, light and top checkers in
+every simulation. The test plan lists every task and what it leaves out.
+`make formal-deep` runs the older bounded core tasks and a bounded check of
+the composed row sum with the heavy half asserted.
 
 ### Synthesis
 
@@ -240,87 +258,103 @@ OpenROAD flow's ASAP7 synthesis, hierarchy kept, the fakeregfile_128x64
 tiles as black boxes) and times it with OpenSTA at the slow corner against a
 2.604 ns clock (384 MHz). Before placement the clock is ideal, wires have no
 delay and rst_n is cut, because the reset tree is not buffered yet. The
-target fails on any failing setup path. The design has 277,307 standard
-cells (37,994 um2, 38,861 flops) and 792 macros (217,949 um2). The worst
-setup slack is +0.228 ns, and no path exceeds the clock. The worst path of
+target fails on any failing setup path. The design has 276,852 standard
+cells (37,818 um2, 38,937 flops) and 792 macros (217,949 um2). The worst
+setup slack is +0.222 ns, and no path exceeds the clock. The worst path of
 each unit is listed in the following table.
 
 | Unit | Arrival (ns) | Slack (ns) | Worst path |
 |---|---|---|---|
-| Ingress | 0.766 | 1.819 | s_axis_qry_tvalid to the merge queue head |
-| Hash | 0.483 | 2.100 | H3 AND-XOR tree to the index registers |
-| Heavy, RAM ports | 2.326 | 0.228 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
-| Heavy, HF stage | 1.394 | 1.188 | window select, word mux and eviction compare |
-| Heavy, HW stage | 0.638 | 1.947 | write table select to the bucket word register |
+| Ingress | 0.768 | 1.817 | s_axis_qry_tvalid to the merge queue head |
+| Hash | 0.601 | 1.982 | CSR read index through the 304:1 word mux to the read-back register |
+| Heavy, RAM ports | 2.332 | 0.222 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
+| Heavy, HF stage | 1.452 | 1.131 | window hit select, word mux and charge subtract |
+| Heavy, HW stage | 0.655 | 1.930 | write table select to the bucket word register |
 | Light | 2.320 | 0.234 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
-| Query | 0.781 | 1.801 | m_axis_rsp_tready to the response FIFO |
-| Epoch manager | 0.748 | 1.838 | export state to the configuration hold flag |
-| Export DMA | 0.876 | 1.718 | producer index through the ring wrap to the producer index |
-| CSR block | 0.731 | 1.854 | export state through the write checks to a matrix register |
+| Query | 0.781 | 1.799 | m_axis_rsp_tready to the response FIFO |
+| Epoch manager | 0.711 | 1.874 | bank stamp of the ingress to the bank record total |
+| Export DMA | 0.837 | 1.744 | light maintenance bank to the zero count of the sweep |
+| CSR block | 0.684 | 1.901 | s_axil_wvalid to the write data register |
 | Heavy tile mux | 0.355 | 2.240 | macro output through the 16:1 mux |
 | Light tile mux | 0.453 | 2.142 | macro output through the 64:1 mux |
 | Outputs | 0.374 | 1.710 | response FIFO to m_axis_rsp_tdata |
 
 The two paths with the least slack are single gates that drive the address
 pins of a column of tiles with no buffering, which placement adds. The
-longest path of real logic is the HF stage at 1.39 ns. Per unit, the export
-takes 44,335 cells with its beat buffers in 24 tiles.
+longest path of real logic is the HF stage at 1.45 ns. Per unit, the hash
+unit takes 126,247 cells with both copies of the matrices (19,456 flops),
+and the export 44,524 cells with its beat buffers in 24 tiles.
 
-The synthesis run took about 30 minutes and is not part of CI. It took the
-sources of this release before a comment change and the removal of a wire
-that only a checker read, as did the gate-level runs below.
+The synthesis run took about 40 minutes and is not part of CI. It took the
+RTL of commit a4a071d, which is the RTL of this release, as did the
+gate-level runs below.
 
 ### Layout
 
 `make pnr` lays the block out unit by unit with the stock OpenROAD flow on
 ASAP7, from `syn/config.mk` and `syn/constraints.sdc`, at two sub-tables of
-128 buckets and 1,024 light counters. The whole block is 141,430 cells even
+128 buckets and 1,024 light counters. The whole block is 140,193 cells even
 at these sizes, far past the roughly 50,000 cells that one routing run can
 hold in the 24 GiB of a build machine, so no run takes sre_top. The tiles are
 placed as macros. A unit passes when every net is routed, the detailed router
 reports no violation, setup and hold slack are non-negative at the WC and BC
 corners, and, for a unit that gates a ready port with rst_n, the rst_n to
 port path is timed. `scripts/pnr_report.py` reads the flow's reports and
-fails on a missing report, section or line. The results are listed in the
-following table (slack in ns).
+fails on a missing report, section or line.
 
-| Unit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | DRC | rst_n to port slack WC / BC | Result |
-|---|---|---|---|---|---|---|---|---|
-| sre_ingress | 2,648 | 0 | 34.6 x 34.6 | 1.312 / 1.449 | 0.020 / 0.039 | 0 | 1.312 / 1.449 | pass |
-| sre_query | 2,976 | 0 | 34.5 x 34.5 | 1.206 / 1.510 | 0.055 / 0.051 | 0 | | pass |
-| sre_epoch | 3,652 | 0 | 38.6 x 38.6 | 1.402 / 1.504 | 0.078 / 0.049 | 0 | | pass |
-| sre_light | 11,668 | 4 | 85.6 x 85.6 | 1.325 / 1.735 | 0.028 / 0.010 | 0 | | pass |
-| sre_heavy | 25,169 | 16 | 141.1 x 141.1 | 0.719 / 1.366 | 0.050 / 0.021 | 0 | | pass |
-| sre_export | 37,288 after synthesis, 13,751 hold buffers added | 16 | 157.4 x 157.4 | 0.991 after global route | 0.012 after global route | | | global route only |
-| sre_hash | 28,138 after synthesis, 25,116 hold buffers added | 0 | 147.3 x 147.3 | 1.283 after global route | 0.048 after global route | | | global route only |
-| sre_csr | 34,628 after synthesis | 0 | | | | | | detailed routing not finished |
+A unit laid out alone stands in for its neighbours at its ports. The SDC
+gives the same port budget as at the block ports (520 ps maximum and 150 ps
+minimum input delay, 520 ps and 50 ps output delay) but references it to a
+virtual clock whose source latency is the clock insertion delay of the
+unit's own register leaves, because a neighbouring source or sink sits as
+deep in the same balanced tree. The latency applies to inputs and outputs
+alike, so the outputs take the hold requirement that the inputs lose. The
+figure of each unit is the least insertion delay of its flops at the BC
+corner after a clock tree run at the layout sizes with the repair after CTS
+skipped, and it holds at both corners, because the flow reads one SDC for
+both. `make pnr-insertion UNIT=<unit>` measures it again. The measured
+insertion delays are listed in the following table (ps).
 
-The five units that pass were laid out by `make pnr` from sources that
-differ from this release only in the comments of three sre_heavy files. The
-sre_export run took its sources before a comment change and the removal of a
-wire that only a checker read. The detailed
-routing of sre_heavy was stopped once and restarted from the global route of
-the same run. The two RAM address paths with the least slack in synthesis
-are timed with wires in sre_heavy and sre_light, which meet the clock with
-0.719 ns and 1.325 ns of setup slack at the reduced size.
+| Unit | WC least / median / greatest | BC least / median / greatest | Latency |
+|---|---|---|---|
+| sre_ingress | 129.0 / 132.2 / 147.1 | 70.2 / 73.7 / 82.6 | 70 |
+| sre_query | 134.1 / 137.1 / 155.9 | 72.4 / 75.3 / 85.5 | 72 |
+| sre_epoch | 133.7 / 136.5 / 150.9 | 73.7 / 75.8 / 84.8 | 73 |
+| sre_csr | 137.0 / 140.4 / 159.8 | 82.7 / 86.7 / 99.5 | 82 |
+| sre_light | 209.8 / 219.2 / 246.0 | 127.2 / 137.7 / 158.8 | 127 |
+| sre_heavy | 330.5 / 343.2 / 391.5 | 219.1 / 231.1 / 270.1 | 219 |
+| sre_hash | 348.4 / 360.1 / 391.9 | 231.0 / 241.3 / 264.5 | 231 |
+| sre_export | 386.0 / 414.4 / 469.4 | 265.3 / 290.2 / 337.0 | 265 |
 
-sre_hash and sre_export load wide port buses straight into flops (the matrix
-columns, and the RAM read data and hand-over fields). Those flops sit about
-400 ps deep in the clock tree, while the SDC's minimum input delay is 150 ps,
-so every such flop needs hold buffers. The flow's own repair after clock tree
-synthesis stops at 20% new buffers, so these two units repair in a step of
-their own (`syn/cts_repair.tcl`) with a budget of 80%. With it both pass
-clock tree synthesis and global routing with no setup or hold violation at
-either corner. Their detailed routing was not run, because at about 51,000
-and 53,000 instances each would take most of the machine's memory for
-several hours. For these two units the table gives the worst setup and hold
-slack over both corners that the flow reports after global routing. The
-three misses are listed in the known issues.
+With this budget the flow's own hold repair after CTS stays within its
+buffer limit, so release 1.0's repair step with a larger limit is gone. The
+export now needs 730 hold buffers, where the earlier budget took 13,751.
+The layout results are listed in the following table (slack in ns), each
+with the commit that the run took.
+
+| Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | DRC | rst_n to port slack WC / BC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| sre_ingress | ef9bd76 | 2,642 | 0 | 34.6 x 34.6 | 1.290 / 1.429 | 0.071 / 0.034 | 0 | 1.290 / 1.429 | pass |
+| sre_query | ef9bd76 | 2,974 | 0 | 34.5 x 34.5 | 1.255 / 1.509 | 0.103 / 0.051 | 0 | | pass |
+| sre_epoch | ef9bd76 | 3,654 | 0 | 38.6 x 38.6 | 1.341 / 1.504 | 0.098 / 0.049 | 0 | | pass |
+| sre_csr | a4a071d | 6,273 | 0 | 50.6 x 50.6 | 1.114 / 1.362 | 0.096 / 0.048 | 0 | 1.345 / 1.435 | pass |
+| sre_export | ef9bd76 | 37,044 | 16 | 157.4 x 157.4 | 1.046 / 1.501 | 0.044 / 0.020 | 0 | | pass |
+| sre_light | ef9bd76 | 11,737 | 4 | 85.6 x 85.6 | 1.170 / 1.602 | 0.046 / 0.001 | 0 | | pass |
+| sre_heavy | ef9bd76 | | 16 | | | | | | detailed routing not finished |
+| sre_hash | | 56,751 after synthesis | 0 | | | | | | not run |
+
+The units of commit ef9bd76 have the RTL of this release. Between that commit
+and a4a071d only the hash unit, the CSR block and sre_top changed, with the
+matrices moved into the hash unit. With both copies of the matrices the hash
+unit is 56,751 cells after synthesis at the layout sizes (8,948 flops), near
+the memory limit of one routing run, and its layout was not run. sre_heavy
+had not finished detailed routing at this release. The known issues list
+both.
 
 ### Gate level
 
 `make gate-x` synthesizes sre_top at the layout sizes with the flow
-(141,430 cells with 36 tiles), starts the netlist from X in Icarus, and
+(140,193 cells with 36 tiles), starts the netlist from X in Icarus, and
 checks that every valid, ready, response and interrupt output (15 outputs)
 is known in the last reset cycle and the 4,000 cycles after it. It passed.
 `make gate-test` runs the top-level test `small_smoke` on the same netlist in
@@ -378,7 +412,7 @@ on one did not build, its replacement on the other did not build either, and
 both left the table for `dv/mutants/dropped.tsv`. The third draw came from
 the ingress. A later change of the tracker's write port removed the line of
 M49, which left the table the same way for M64, drawn on the same unit. `make
-mutants-ci` killed 29 of the 30, five of them on lines that moved since the
+mutants-ci` killed 29 of the 30, nine of them on lines that moved since the
 draw. The survivor, M56, moves
 the reset value of the stage enables of the event unit's delay line. `make
 mutant-equiv` proves it equivalent at every output of the event unit with a
@@ -420,50 +454,36 @@ Formal proofs and layout of the monitor are not done yet.
 Each item below is a gap, a missed target or a weakness of the design as it
 stands, with its reason.
 
-- The sketch's layout is incomplete: three of its eight units have no passing layout,
-  after two or more attempts each. sre_csr, with its 6,144 matrix pins,
-  reached detailed routing three times and was stopped each time to free
-  memory, the last time with 5,743 violations at 90% of the first routing
-  pass (`make pnr UNIT=sre_csr`). Those runs took the CSR block before the
-  ring reset moved into the write cycle (RR-11), a change of one flop and
-  its decode that no layout has taken since. sre_export and sre_hash failed
-  clock tree synthesis at first, because hold repair at their port-fed flops
-  hit the flow's buffer limit. With the larger budget of `syn/cts_repair.tcl`
-  they now pass clock tree synthesis and global routing with no setup or
-  hold violation, but at the cost of 13,751 and 25,116 hold buffers,
-  and their detailed routing was not run for lack of memory and time. The
-  unit SDC gives every data input a minimum input delay of 150 ps, which
-  assumes a source clock insertion delay of 100 ps. The register leaves of
-  these units sit about 400 ps behind the clock port, and a source in a
-  neighbouring unit would sit as deep in the same tree, so most of these
-  hold buffers would go with a budget that models that insertion. That is a
-  change of the constraint and needs a decision. The matrix columns of
-  sre_hash load only at a commit, when the CSR holds the shadow matrix
-  still, so a hold exception with that reason would also serve there. No
-  whole-block run is possible, because sre_top is 141,430 cells at the
-  layout sizes.
+- The sketch's layout is incomplete. sre_heavy had not finished detailed
+  routing with the current port budget at this release, so it has no passing
+  layout with it. With the budget of release 1.0 it passed (0.719 / 1.366 ns
+  setup and 0.050 / 0.021 ns hold slack). sre_hash, which now holds both
+  copies of the matrices, was not laid out, because at 56,751 cells after
+  synthesis at the layout sizes a routing run needs most of the machine's
+  memory for several hours. No whole-block run is possible, because sre_top
+  is 140,193 cells at the layout sizes.
 - Cardinality from the exported zero counts alone misses the 3% target on
   all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
   counting plus the unflagged heavy entries, which is within 0.8%.
 - The tile address and enable pins of the heavy and light RAMs are driven
   through the maintenance mux and the tile-row decode with no register at
-  the tile boundary. These paths have 0.228 ns of slack at full size before
+  the tile boundary. These paths have 0.222 ns of slack at full size before
   placement. They have been timed with wires only at the reduced layout
   size, where a RAM holds one tile row instead of 16 or 64 (review finding
-  RR-4).
-- The sketch's formal proofs are shallow. The row sum, single ownership and the
-  equality of the tables are checked in CI to depth 29 for two fixed
-  operation shapes, and the free runs hold at most two operations, with no
-  free eviction and no light update. Only query order is proved without
-  bound, at two-bit tags. Vote+ never saturates within the proof depths, and
-  no table task saturates a light counter.
-- The read-select and read-valid flops of the shared RAM wrapper are not
-  reset, so a RAM's read data is unknown until its first read (RR-6). No
-  control output of the sketch depends on it, which `make gate-x` checks.
-  The monitor has no gate-level check yet.
-- Synthesis of the sketch does not reject an unsupported size. The top
-  checker stops a simulation at one (RR-3). The monitor's units reject one
-  in simulation, lint and synthesis alike.
+  RR-4). A layout of sre_light alone at full size (65,536 counters, 256
+  tiles, 24,050 cells after synthesis) was tried twice with the earlier port
+  budget and did not reach detailed routing. At 40% utilization detailed
+  placement failed (DPL-0036). At 25% utilization with a 4 um macro halo it
+  passed placement and clock tree synthesis and was still working off
+  congestion in global routing when it was stopped. The tile pins were not
+  registered, because no run got far enough to time them.
+- The composed row sum closes without bound only with the heavy half taken
+  as proved by heavy_prove. With the heavy half asserted as well it is a
+  bounded check from reset, to depth 20 (`make formal-deep`, 1,306 s). The
+  proofs leave out the heavy maintenance port, which only the bounded core
+  tasks exercise from reset, a reset in mid-traffic, and every size other
+  than 2/4/64.
+- The monitor has no gate-level check yet.
 - The high word of a 48-bit counter never moves in a top-level test of
   either block, because no test reaches 2^32 events. In the sketch the latch
   is checked only with a preset counter in the epoch unit test. In the
