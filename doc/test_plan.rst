@@ -40,15 +40,17 @@ model-selftest          Reference model against cases worked by hand from the
                         specification at the default size and at 2/16/256, and its sum
                         invariant on random runs at three sizes
 common                  FIFO, skid buffer and RAM wrapper against queue and array models,
-                        including a tiled RAM shallower than one tile. sre_fifo_ram is
-                        checked by its bound checker in the export and top-level tests
+                        including a tiled RAM shallower than one tile, and a reset in
+                        mid-traffic after which rd_data must hold until the next read
+                        result. sre_fifo_ram is checked by its bound checker in the
+                        export and top-level tests
 ingress                 Merge order, query spacing and credits, key formats, record rate
-epoch                   Epoch manager and CSR block against a cycle-exact reference of
-                        every AXI4-Lite ready and response (section 11 of the
-                        specification), registers, GEOMETRY, arming, hold window,
-                        CLOSED reads in the drain, deferral, counters, and timer epochs
-                        of 1, 2, 3, 4, 139, 140, 141, 300 and 1,000 cycles measured from
-                        commit to commit
+epoch                   Epoch manager, CSR block and the hash unit's matrix port against
+                        a cycle-exact reference of every AXI4-Lite ready and response
+                        (section 11 of the specification), registers, GEOMETRY, arming,
+                        hold window, CLOSED reads in the drain, deferral, counters, and
+                        timer epochs of 1, 2, 3, 4, 139, 140, 141, 300 and 1,000 cycles
+                        measured from commit to commit
 epoch_reduced           The epoch test at 2/128/1024, where the matrix range ends earlier
 export                  Export unit alone: slot layout, ring, errors, drops, reset, burst
                         legality, an AWREADY pattern of 15 cycles and a WREADY pattern
