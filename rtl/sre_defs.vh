@@ -125,12 +125,13 @@
 // -----------------------------------------------------------------------------
 // Banks, maintenance and pipeline timing
 // -----------------------------------------------------------------------------
-`define SRE_BANKS               2
-`define SRE_RAM_RD_LATENCY      2
-`define SRE_MAINT_RD_LATENCY    3
-`define SRE_HEAVY_LATENCY       5
-`define SRE_LIGHT_LATENCY       4
-`define SRE_DRAIN_CYCLES        16
+`define SRE_BANKS                     2
+`define SRE_RAM_RD_LATENCY            2
+`define SRE_RAM_RD_LATENCY_REGISTERED 3
+`define SRE_MAINT_RD_LATENCY          3
+`define SRE_HEAVY_LATENCY             5
+`define SRE_LIGHT_LATENCY             5
+`define SRE_DRAIN_CYCLES              16
 
 // -----------------------------------------------------------------------------
 // Epochs and totals

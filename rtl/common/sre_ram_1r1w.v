@@ -4,13 +4,16 @@
 `include "sre_defs.vh"
 
 // An address presented with rd_en in cycle t returns its word on rd_data in
-// cycle t + SRE_RAM_RD_LATENCY, and rd_data holds it until the next read
-// result. A read and a write to one address in one cycle return undefined
-// data, and the caller must forward around it.
+// cycle t + SRE_RAM_RD_LATENCY, or t + SRE_RAM_RD_LATENCY_REGISTERED with
+// REGISTERED_INPUTS set, and rd_data holds it until the next read result. A
+// write is seen by reads presented in later cycles. A read and a write to one
+// address in one cycle return undefined data, and the caller must forward
+// around it.
 module sre_ram_1r1w #(
-    parameter DEPTH  = 128,
-    parameter WIDTH  = 64,
-    parameter ADDR_W = $clog2(DEPTH)
+    parameter DEPTH             = 128,
+    parameter WIDTH             = 64,
+    parameter ADDR_W            = $clog2(DEPTH),
+    parameter REGISTERED_INPUTS = 0
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -47,15 +50,8 @@ module sre_ram_1r1w #(
       // -----------------------------------------------------------------------
       wire [  TILE_ROWS-1:0] read_row_hit;
       wire [  TILE_ROWS-1:0] write_row_hit;
-      wire [  PAD_WIDTH-1:0] write_data_padded;
-      wire [  PAD_WIDTH-1:0] write_mask_padded;
       wire [TILE_ADDR_W-1:0] read_tile_addr;
       wire [TILE_ADDR_W-1:0] write_tile_addr;
-
-      // The select is registered one-hot, so the output mux is a flat AND-OR
-      // behind the macro clock-to-out with no decode in the path.
-      reg  [  TILE_ROWS-1:0] read_select_reg;
-      reg                    read_valid_reg;
 
       // A RAM shallower than one tile uses the low tile words only
       if (ADDR_W < TILE_ADDR_W) begin : g_short_addr
@@ -85,21 +81,82 @@ module sre_ram_1r1w #(
         end
       end
 
+      // -----------------------------------------------------------------------
+      // Tile pins
+      // -----------------------------------------------------------------------
+      wire                   pin_read_en;
+      wire [  TILE_ROWS-1:0] pin_read_row_en;
+      wire [TILE_ADDR_W-1:0] pin_read_addr;
+      wire [  TILE_ROWS-1:0] pin_write_row_en;
+      wire [TILE_ADDR_W-1:0] pin_write_addr;
+      wire [      WIDTH-1:0] pin_write_data;
+      wire [  PAD_WIDTH-1:0] write_data_padded;
+      wire [  PAD_WIDTH-1:0] write_mask_padded;
+
+      // The decoded request is flopped right at the pins, which are wired
+      // straight to the tile rows with no gate in between, so the fanout to
+      // every row gets a whole cycle.
+      if (REGISTERED_INPUTS != 0) begin : g_pin_regs
+        reg                   read_en_reg;
+        reg [  TILE_ROWS-1:0] read_row_en_reg;
+        reg [TILE_ADDR_W-1:0] read_addr_reg;
+        reg [  TILE_ROWS-1:0] write_row_en_reg;
+        reg [TILE_ADDR_W-1:0] write_addr_reg;
+        reg [      WIDTH-1:0] write_data_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            read_en_reg      <= 1'b0;
+            read_row_en_reg  <= {TILE_ROWS{1'b0}};
+            write_row_en_reg <= {TILE_ROWS{1'b0}};
+          end else begin
+            read_en_reg      <= rd_en;
+            read_row_en_reg  <= read_row_hit;
+            write_row_en_reg <= write_row_hit;
+          end
+        end
+
+        always @(posedge clk) begin
+          read_addr_reg  <= read_tile_addr;
+          write_addr_reg <= write_tile_addr;
+          write_data_reg <= wr_data;
+        end
+
+        assign pin_read_en      = read_en_reg;
+        assign pin_read_row_en  = read_row_en_reg;
+        assign pin_read_addr    = read_addr_reg;
+        assign pin_write_row_en = write_row_en_reg;
+        assign pin_write_addr   = write_addr_reg;
+        assign pin_write_data   = write_data_reg;
+      end else begin : g_pin_wires
+        assign pin_read_en      = rd_en;
+        assign pin_read_row_en  = read_row_hit;
+        assign pin_read_addr    = read_tile_addr;
+        assign pin_write_row_en = write_row_hit;
+        assign pin_write_addr   = write_tile_addr;
+        assign pin_write_data   = wr_data;
+      end
+
       if (PAD_WIDTH > WIDTH) begin : g_pad
-        assign write_data_padded = {{(PAD_WIDTH - WIDTH) {1'b0}}, wr_data};
+        assign write_data_padded = {{(PAD_WIDTH - WIDTH) {1'b0}}, pin_write_data};
         assign write_mask_padded = {{(PAD_WIDTH - WIDTH) {1'b0}}, {WIDTH{1'b1}}};
       end else begin : g_no_pad
-        assign write_data_padded = wr_data;
+        assign write_data_padded = pin_write_data;
         assign write_mask_padded = {PAD_WIDTH{1'b1}};
       end
+
+      // The select is registered one-hot, so the output mux is a flat AND-OR
+      // behind the macro clock-to-out with no decode in the path.
+      reg [TILE_ROWS-1:0] read_select_reg;
+      reg                 read_valid_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           read_select_reg <= {TILE_ROWS{1'b0}};
           read_valid_reg  <= 1'b0;
         end else begin
-          read_select_reg <= read_row_hit;
-          read_valid_reg  <= rd_en;
+          read_select_reg <= pin_read_row_en;
+          read_valid_reg  <= pin_read_en;
         end
       end
 
@@ -115,12 +172,12 @@ module sre_ram_1r1w #(
           fakeregfile_128x64 u_tile (
               .rclk     (clk),
               .wclk     (clk),
-              .raddr_in (read_tile_addr),
-              .waddr_in (write_tile_addr),
+              .raddr_in (pin_read_addr),
+              .waddr_in (pin_write_addr),
               .wdata_in (write_data_padded[tile_col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in (write_mask_padded[tile_col*TILE_WIDTH+:TILE_WIDTH]),
-              .ren_in   (read_row_hit[tile_row]),
-              .wen_in   (write_row_hit[tile_row]),
+              .ren_in   (pin_read_row_en[tile_row]),
+              .wen_in   (pin_write_row_en[tile_row]),
               .rdata_out(tile_rdata[tile_row*PAD_WIDTH+tile_col*TILE_WIDTH+:TILE_WIDTH])
           );
         end
@@ -161,6 +218,51 @@ module sre_ram_1r1w #(
     end else begin : g_flops
 
       // -----------------------------------------------------------------------
+      // Input registers
+      // -----------------------------------------------------------------------
+      wire              array_rd_en;
+      wire [ADDR_W-1:0] array_rd_addr;
+      wire              array_wr_en;
+      wire [ADDR_W-1:0] array_wr_addr;
+      wire [ WIDTH-1:0] array_wr_data;
+
+      if (REGISTERED_INPUTS != 0) begin : g_input_regs
+        reg              rd_en_reg;
+        reg [ADDR_W-1:0] rd_addr_reg;
+        reg              wr_en_reg;
+        reg [ADDR_W-1:0] wr_addr_reg;
+        reg [ WIDTH-1:0] wr_data_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            rd_en_reg <= 1'b0;
+            wr_en_reg <= 1'b0;
+          end else begin
+            rd_en_reg <= rd_en;
+            wr_en_reg <= wr_en;
+          end
+        end
+
+        always @(posedge clk) begin
+          rd_addr_reg <= rd_addr;
+          wr_addr_reg <= wr_addr;
+          wr_data_reg <= wr_data;
+        end
+
+        assign array_rd_en   = rd_en_reg;
+        assign array_rd_addr = rd_addr_reg;
+        assign array_wr_en   = wr_en_reg;
+        assign array_wr_addr = wr_addr_reg;
+        assign array_wr_data = wr_data_reg;
+      end else begin : g_input_wires
+        assign array_rd_en   = rd_en;
+        assign array_rd_addr = rd_addr;
+        assign array_wr_en   = wr_en;
+        assign array_wr_addr = wr_addr;
+        assign array_wr_data = wr_data;
+      end
+
+      // -----------------------------------------------------------------------
       // Flop array
       // -----------------------------------------------------------------------
       reg [WIDTH-1:0] mem_reg        [0:DEPTH-1];
@@ -168,8 +270,8 @@ module sre_ram_1r1w #(
       reg             read_valid_reg;
 
       always @(posedge clk) begin
-        if (wr_en) begin
-          mem_reg[wr_addr] <= wr_data;
+        if (array_wr_en) begin
+          mem_reg[array_wr_addr] <= array_wr_data;
         end
       end
 
@@ -177,13 +279,13 @@ module sre_ram_1r1w #(
         if (!rst_n) begin
           read_valid_reg <= 1'b0;
         end else begin
-          read_valid_reg <= rd_en;
+          read_valid_reg <= array_rd_en;
         end
       end
 
       always @(posedge clk) begin
-        if (rd_en) begin
-          read_word_reg <= mem_reg[rd_addr];
+        if (array_rd_en) begin
+          read_word_reg <= mem_reg[array_rd_addr];
         end
         if (read_valid_reg) begin
           rd_data_reg <= read_word_reg;

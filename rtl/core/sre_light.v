@@ -53,7 +53,6 @@ module sre_light #(
 
   localparam ROWS = `SRE_LIGHT_ROWS;
   localparam IDX_W = `SRE_LIGHT_IDX_W(LIGHT_COUNTERS);
-  localparam ADDR_W = `SRE_MAINT_ADDR_W(LIGHT_COUNTERS);
   localparam COUNTER_W = `SRE_LIGHT_MIN_W;
   localparam UNITS_W = `SRE_VOTE_W;
   localparam TALLY_W = `SRE_TALLY_W;
@@ -92,30 +91,14 @@ module sre_light #(
       lop_units[COUNTER_W-1:0];
 
   // ---------------------------------------------------------------------------
-  // Maintenance request registers
+  // Maintenance bank decode
   // ---------------------------------------------------------------------------
-  reg                  maint_rd_en_reg;
-  reg                  maint_rd_bank_reg;
-  reg [    ADDR_W-1:0] maint_rd_addr_reg;
-  reg [`SRE_BANKS-1:0] maint_wr_en_reg;
-  reg [    ADDR_W-1:0] maint_wr_addr_reg;
+  // The requests go to the RAM ports unregistered, because the input registers
+  // of the RAMs take the place of a request register here.
+  wire [`SRE_BANKS-1:0] maint_wr_en;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      maint_rd_en_reg <= 1'b0;
-      maint_wr_en_reg <= {`SRE_BANKS{1'b0}};
-    end else begin
-      maint_rd_en_reg    <= maint_light_rd_en;
-      maint_wr_en_reg[0] <= maint_light_wr_en && (maint_all_banks || !maint_bank);
-      maint_wr_en_reg[1] <= maint_light_wr_en && (maint_all_banks || maint_bank);
-    end
-  end
-
-  always @(posedge clk) begin
-    maint_rd_bank_reg <= maint_bank;
-    maint_rd_addr_reg <= maint_rd_addr[ADDR_W-1:0];
-    maint_wr_addr_reg <= maint_wr_addr[ADDR_W-1:0];
-  end
+  assign maint_wr_en[0] = maint_light_wr_en && (maint_all_banks || !maint_bank);
+  assign maint_wr_en[1] = maint_light_wr_en && (maint_all_banks || maint_bank);
 
   // ---------------------------------------------------------------------------
   // Counter rows
@@ -136,11 +119,11 @@ module sre_light #(
           .op_count_mode(lop_count_mode),
           .op_index     (lop_index[IDX_W*row+:IDX_W]),
           .op_units     (lr_units_clamped),
-          .maint_rd_en  (maint_rd_en_reg),
-          .maint_rd_bank(maint_rd_bank_reg),
-          .maint_rd_addr(maint_rd_addr_reg),
-          .maint_wr_en  (maint_wr_en_reg),
-          .maint_wr_addr(maint_wr_addr_reg),
+          .maint_rd_en  (maint_light_rd_en),
+          .maint_rd_bank(maint_bank),
+          .maint_rd_addr(maint_rd_addr),
+          .maint_wr_en  (maint_wr_en),
+          .maint_wr_addr(maint_wr_addr),
           .maint_rd_data(light_maint_rd_data[`SRE_LIGHT_WORD_W*row+:`SRE_LIGHT_WORD_W]),
           .old_counter  (old_counter[row])
       );
@@ -150,12 +133,23 @@ module sre_light #(
   // ---------------------------------------------------------------------------
   // Operation pipeline, LR to LW
   // ---------------------------------------------------------------------------
+  reg               lt_query_reg;
+  reg               lt_write_reg;
   reg               lm_query_reg;
   reg               lm_write_reg;
   reg               la_query_reg;
   reg               la_write_reg;
   reg               lw_query_reg;
   reg               lw_write_reg;
+
+  reg               lt_bank_reg;
+  reg               lt_count_mode_reg;
+  reg [UNITS_W-1:0] lt_units_reg;
+  reg [ROUND_W-1:0] lt_rounding_reg;
+  reg [  TAG_W-1:0] lt_tag_reg;
+  reg               lt_found_reg;
+  reg               lt_flag_reg;
+  reg [UNITS_W-1:0] lt_vote_plus_reg;
 
   reg               lm_bank_reg;
   reg               lm_count_mode_reg;
@@ -186,6 +180,8 @@ module sre_light #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      lt_query_reg <= 1'b0;
+      lt_write_reg <= 1'b0;
       lm_query_reg <= 1'b0;
       lm_write_reg <= 1'b0;
       la_query_reg <= 1'b0;
@@ -193,8 +189,10 @@ module sre_light #(
       lw_query_reg <= 1'b0;
       lw_write_reg <= 1'b0;
     end else begin
-      lm_query_reg <= lr_query;
-      lm_write_reg <= lr_write;
+      lt_query_reg <= lr_query;
+      lt_write_reg <= lr_write;
+      lm_query_reg <= lt_query_reg;
+      lm_write_reg <= lt_write_reg;
       la_query_reg <= lm_query_reg;
       la_write_reg <= lm_write_reg;
       lw_query_reg <= la_query_reg;
@@ -203,14 +201,23 @@ module sre_light #(
   end
 
   always @(posedge clk) begin
-    lm_bank_reg       <= lop_bank;
-    lm_count_mode_reg <= lop_count_mode;
-    lm_units_reg      <= lop_units;
-    lm_rounding_reg   <= lop_rounding;
-    lm_tag_reg        <= lop_tag;
-    lm_found_reg      <= lop_found;
-    lm_flag_reg       <= lop_flag;
-    lm_vote_plus_reg  <= lop_vote_plus;
+    lt_bank_reg       <= lop_bank;
+    lt_count_mode_reg <= lop_count_mode;
+    lt_units_reg      <= lop_units;
+    lt_rounding_reg   <= lop_rounding;
+    lt_tag_reg        <= lop_tag;
+    lt_found_reg      <= lop_found;
+    lt_flag_reg       <= lop_flag;
+    lt_vote_plus_reg  <= lop_vote_plus;
+
+    lm_bank_reg       <= lt_bank_reg;
+    lm_count_mode_reg <= lt_count_mode_reg;
+    lm_units_reg      <= lt_units_reg;
+    lm_rounding_reg   <= lt_rounding_reg;
+    lm_tag_reg        <= lt_tag_reg;
+    lm_found_reg      <= lt_found_reg;
+    lm_flag_reg       <= lt_flag_reg;
+    lm_vote_plus_reg  <= lt_vote_plus_reg;
 
     la_bank_reg       <= lm_bank_reg;
     la_count_mode_reg <= lm_count_mode_reg;

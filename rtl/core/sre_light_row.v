@@ -17,7 +17,7 @@ module sre_light_row #(
     input wire [`SRE_LIGHT_IDX_W(LIGHT_COUNTERS)-1:0] op_index,
     input wire [                `SRE_LIGHT_MIN_W-1:0] op_units,
 
-    // registered maintenance requests
+    // maintenance requests
     input  wire                                         maint_rd_en,
     input  wire                                         maint_rd_bank,
     input  wire [`SRE_MAINT_ADDR_W(LIGHT_COUNTERS)-1:0] maint_rd_addr,
@@ -44,6 +44,14 @@ module sre_light_row #(
   // ---------------------------------------------------------------------------
   // Stage registers
   // ---------------------------------------------------------------------------
+  // LT
+  reg                  lt_write_reg;
+  reg                  lt_bank_reg;
+  reg                  lt_count_mode_reg;
+  reg  [   ADDR_W-1:0] lt_addr_reg;
+  reg  [   LANE_W-1:0] lt_lane_reg;
+  reg  [COUNTER_W-1:0] lt_units_reg;
+
   // LM
   reg                  lm_write_reg;
   reg                  lm_bank_reg;
@@ -71,55 +79,73 @@ module sre_light_row #(
   reg  [   WORD_W-1:0] lw_word_reg;
   reg  [COUNTER_W-1:0] lw_old_reg;
 
-  // W2, the oldest window entry
+  // W2
   reg                  w2_write_reg;
   reg                  w2_bank_reg;
   reg  [   ADDR_W-1:0] w2_addr_reg;
   reg  [   WORD_W-1:0] w2_word_reg;
 
+  // W3, the oldest window entry
+  reg                  w3_write_reg;
+  reg                  w3_bank_reg;
+  reg  [   ADDR_W-1:0] w3_addr_reg;
+  reg  [   WORD_W-1:0] w3_word_reg;
+
   // maintenance read bank, aligned with the RAM data
   reg                  maint_bank_d1_reg;
   reg                  maint_bank_d2_reg;
+  reg                  maint_bank_d3_reg;
 
   wire [   WORD_W-1:0] ram_rd_data       [0:`SRE_BANKS-1];
 
   assign old_counter = lw_old_reg;
 
   // ---------------------------------------------------------------------------
-  // LR to LM
+  // LR to LT to LM
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
+      lt_write_reg <= 1'b0;
       lm_write_reg <= 1'b0;
     end else begin
-      lm_write_reg <= op_write;
+      lt_write_reg <= op_write;
+      lm_write_reg <= lt_write_reg;
     end
   end
 
   always @(posedge clk) begin
-    lm_bank_reg       <= op_bank;
-    lm_count_mode_reg <= op_count_mode;
-    lm_addr_reg       <= op_index[LANE_W+:ADDR_W];
-    lm_lane_reg       <= op_index[LANE_W-1:0];
-    lm_units_reg      <= op_units;
+    lt_bank_reg       <= op_bank;
+    lt_count_mode_reg <= op_count_mode;
+    lt_addr_reg       <= op_index[LANE_W+:ADDR_W];
+    lt_lane_reg       <= op_index[LANE_W-1:0];
+    lt_units_reg      <= op_units;
+
+    lm_bank_reg       <= lt_bank_reg;
+    lm_count_mode_reg <= lt_count_mode_reg;
+    lm_addr_reg       <= lt_addr_reg;
+    lm_lane_reg       <= lt_lane_reg;
+    lm_units_reg      <= lt_units_reg;
   end
 
   // ---------------------------------------------------------------------------
   // LM: window compares and lane mask
   // ---------------------------------------------------------------------------
   // The operation one stage ahead is forwarded from LW in the next cycle. The
-  // two older writes are selected here, so LA sees a three-way word mux. The
-  // elder of them met this read on one edge, where the RAM returns undefined data.
+  // three older writes are selected here, youngest first, so LA sees a
+  // three-way word mux. W3 met this read on one tile edge, where the RAM
+  // returns undefined data.
   wire              near_hit;
   wire              lw_hit;
   wire              w2_hit;
+  wire              w3_hit;
   wire [WORD_W-1:0] far_word;
   reg  [WORD_W-1:0] lane_mask;
 
   assign near_hit = la_write_reg && (la_bank_reg == lm_bank_reg) && (la_addr_reg == lm_addr_reg);
   assign lw_hit   = lw_write_reg && (lw_bank_reg == lm_bank_reg) && (lw_addr_reg == lm_addr_reg);
   assign w2_hit   = w2_write_reg && (w2_bank_reg == lm_bank_reg) && (w2_addr_reg == lm_addr_reg);
-  assign far_word = lw_hit ? lw_word_reg : w2_word_reg;
+  assign w3_hit   = w3_write_reg && (w3_bank_reg == lm_bank_reg) && (w3_addr_reg == lm_addr_reg);
+  assign far_word = lw_hit ? lw_word_reg : (w2_hit ? w2_word_reg : w3_word_reg);
 
   always @(*) begin
     if (lm_count_mode_reg == `SRE_COUNT_BYTES) begin
@@ -145,7 +171,7 @@ module sre_light_row #(
     la_units_reg      <= lm_units_reg;
     la_lane_mask_reg  <= lane_mask;
     la_near_hit_reg   <= near_hit;
-    la_far_hit_reg    <= lw_hit || w2_hit;
+    la_far_hit_reg    <= lw_hit || w2_hit || w3_hit;
     la_far_word_reg   <= far_word;
   end
 
@@ -202,9 +228,11 @@ module sre_light_row #(
     if (!rst_n) begin
       lw_write_reg <= 1'b0;
       w2_write_reg <= 1'b0;
+      w3_write_reg <= 1'b0;
     end else begin
       lw_write_reg <= la_write_reg;
       w2_write_reg <= lw_write_reg;
+      w3_write_reg <= w2_write_reg;
     end
   end
 
@@ -216,6 +244,9 @@ module sre_light_row #(
     w2_bank_reg <= lw_bank_reg;
     w2_addr_reg <= lw_addr_reg;
     w2_word_reg <= lw_word_reg;
+    w3_bank_reg <= w2_bank_reg;
+    w3_addr_reg <= w2_addr_reg;
+    w3_word_reg <= w2_word_reg;
   end
 
   // ---------------------------------------------------------------------------
@@ -246,8 +277,9 @@ module sre_light_row #(
       assign wr_data    = maint_wr_en[bank] ? {WORD_W{1'b0}} : lw_word_reg;
 
       sre_ram_1r1w #(
-          .DEPTH(DEPTH),
-          .WIDTH(WORD_W)
+          .DEPTH            (DEPTH),
+          .WIDTH            (WORD_W),
+          .REGISTERED_INPUTS(1)
       ) u_ram (
           .clk    (clk),
           .rst_n  (rst_n),
@@ -267,8 +299,9 @@ module sre_light_row #(
   always @(posedge clk) begin
     maint_bank_d1_reg <= maint_rd_bank;
     maint_bank_d2_reg <= maint_bank_d1_reg;
+    maint_bank_d3_reg <= maint_bank_d2_reg;
   end
 
-  assign maint_rd_data = maint_bank_d2_reg ? ram_rd_data[1] : ram_rd_data[0];
+  assign maint_rd_data = maint_bank_d3_reg ? ram_rd_data[1] : ram_rd_data[0];
 
 endmodule
