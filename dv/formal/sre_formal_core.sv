@@ -988,12 +988,14 @@ module sre_formal_core #(
   end
 
   // Lagged reference. The design writes a bucket HLAT - 1 cycles and a light
-  // word QLAT - 1 cycles after the reference does, so the reference writes
-  // are replayed that late into copies of the tables. The copies then equal
-  // the RAMs in every cycle, which lets the solver prove one write at a time.
-  // A single comparison of whole tables after the drain never finished.
+  // word QLAT cycles after the reference does, so the reference writes are
+  // replayed that late into copies of the tables. The copies then equal the
+  // RAMs in every cycle, which lets the solver prove one write at a time. A
+  // single comparison of whole tables after the drain never finished. The
+  // light RAMs register their inputs, so their array takes a write one cycle
+  // after LW.
   localparam int HEAVY_LAG = HLAT - 1;
-  localparam int LIGHT_LAG = QLAT - 1;
+  localparam int LIGHT_LAG = QLAT - 1 + (`SRE_RAM_RD_LATENCY_REGISTERED - `SRE_RAM_RD_LATENCY);
   localparam int CLEARED = WORDS + 2;
 
   typedef struct packed {

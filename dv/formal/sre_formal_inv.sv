@@ -133,7 +133,7 @@ module sre_formal_inv #(
       // -----------------------------------------------------------------------
       // Units under test
       // -----------------------------------------------------------------------
-      localparam int LAST = 9;
+      localparam int LAST = 10;
 
       logic                     lop_valid;
       logic                     lop_query;
@@ -309,17 +309,17 @@ module sre_formal_inv #(
         for (int k = 1; k <= LAST; k++) begin
           hist[k] <= hist[k-1];
         end
-        hist[3].old_valid       <= hd_old_valid;
-        hist[3].old_vote_plus   <= hd_old_vote_plus;
-        hist[4].heavy_delta     <= hw_delta;
-        hist[5].update          <= lop_update;
-        hist[5].light_units     <= lop_units;
-        hist[5].rounding        <= lop_rounding;
-        hist[5].index           <= lop_index;
-        hist[7].light_delta     <= la_delta;
-        hist[9].lost0_before    <= lost0[hist[8].bank];
-        hist[9].lost1_before    <= lost1[hist[8].bank];
-        hist[9].rounding_before <= rounding[hist[8].bank];
+        hist[3].old_valid        <= hd_old_valid;
+        hist[3].old_vote_plus    <= hd_old_vote_plus;
+        hist[4].heavy_delta      <= hw_delta;
+        hist[5].update           <= lop_update;
+        hist[5].light_units      <= lop_units;
+        hist[5].rounding         <= lop_rounding;
+        hist[5].index            <= lop_index;
+        hist[8].light_delta      <= la_delta;
+        hist[10].lost0_before    <= lost0[hist[9].bank];
+        hist[10].lost1_before    <= lost1[hist[9].bank];
+        hist[10].rounding_before <= rounding[hist[9].bank];
         if (!rst_n) begin
           for (int k = 0; k <= LAST; k++) begin
             hist[k].valid <= 1'b0;
@@ -373,22 +373,22 @@ module sre_formal_inv #(
           assert (!(lop_valid && lop_query) || !lop_update);
           assert (!(lop_valid && lop_update && lop_units == '0) || lop_rounding == '0);
           assert (!(lop_valid && !lop_count_mode) || lop_rounding == '0);
-          assert (!u_light.tally_valid_reg || (hist[8].valid && !hist[8].query));
-          assert (!u_light.tally_valid_reg || u_light.tally_bank_reg == hist[8].bank);
+          assert (!u_light.tally_valid_reg || (hist[9].valid && !hist[9].query));
+          assert (!u_light.tally_valid_reg || u_light.tally_bank_reg == hist[9].bank);
         end
       end
 
       for (genvar row = 0; row < ROWS; row++) begin : g_row_align
         always_comb begin
           if (rst_n) begin
-            assert (!u_light.g_row[row].u_row.la_write_reg || (hist[6].valid && !hist[6].query));
+            assert (!u_light.g_row[row].u_row.la_write_reg || (hist[7].valid && !hist[7].query));
             assert (!u_light.g_row[row].u_row.la_write_reg ||
-                    u_light.g_row[row].u_row.la_bank_reg == hist[6].bank);
+                    u_light.g_row[row].u_row.la_bank_reg == hist[7].bank);
             assert (!u_light.g_row[row].u_row.la_write_reg ||
-                    u_light.g_row[row].u_row.la_count_mode_reg == hist[6].bytes);
+                    u_light.g_row[row].u_row.la_count_mode_reg == hist[7].bytes);
             assert (!u_light.g_row[row].u_row.lw_write_reg ||
-                    u_light.g_row[row].u_row.lw_bank_reg == hist[7].bank);
-            assert (!u_light.g_row[row].u_row.lw_write_reg || (hist[7].valid && !hist[7].query));
+                    u_light.g_row[row].u_row.lw_bank_reg == hist[8].bank);
+            assert (!u_light.g_row[row].u_row.lw_write_reg || (hist[8].valid && !hist[8].query));
           end
         end
       end
@@ -451,40 +451,47 @@ module sre_formal_inv #(
             end
           end
 
-          // LM, LA and LW of the light part
-          assert (u_light.lm_write_reg == writes(hist[5]));
-          assert (u_light.la_write_reg == writes(hist[6]));
-          assert (u_light.lw_write_reg == writes(hist[7]));
-          assert (u_light.tally_valid_reg == writes(hist[8]));
+          // LT, LM, LA and LW of the light part
+          assert (u_light.lt_write_reg == writes(hist[5]));
+          assert (u_light.lm_write_reg == writes(hist[6]));
+          assert (u_light.la_write_reg == writes(hist[7]));
+          assert (u_light.lw_write_reg == writes(hist[8]));
+          assert (u_light.tally_valid_reg == writes(hist[9]));
           if (writes(hist[5])) begin
-            assert (u_light.lm_units_reg == hist[5].light_units);
-            assert (u_light.lm_rounding_reg == hist[5].rounding);
-            assert (u_light.lm_count_mode_reg == hist[5].bytes);
-            assert (u_light.lm_bank_reg == hist[5].bank);
+            assert (u_light.lt_units_reg == hist[5].light_units);
+            assert (u_light.lt_rounding_reg == hist[5].rounding);
+            assert (u_light.lt_count_mode_reg == hist[5].bytes);
+            assert (u_light.lt_bank_reg == hist[5].bank);
           end
           if (writes(hist[6])) begin
-            assert (u_light.la_units_reg == hist[6].light_units);
-            assert (u_light.la_rounding_reg == hist[6].rounding);
-            assert (u_light.la_count_mode_reg == hist[6].bytes);
-            assert (u_light.la_bank_reg == hist[6].bank);
+            assert (u_light.lm_units_reg == hist[6].light_units);
+            assert (u_light.lm_rounding_reg == hist[6].rounding);
+            assert (u_light.lm_count_mode_reg == hist[6].bytes);
+            assert (u_light.lm_bank_reg == hist[6].bank);
           end
           if (writes(hist[7])) begin
-            assert (u_light.lw_units_reg == hist[7].light_units);
-            assert (u_light.lw_rounding_reg == hist[7].rounding);
-            assert (u_light.lw_count_mode_reg == hist[7].bytes);
-            assert (u_light.lw_bank_reg == hist[7].bank);
+            assert (u_light.la_units_reg == hist[7].light_units);
+            assert (u_light.la_rounding_reg == hist[7].rounding);
+            assert (u_light.la_count_mode_reg == hist[7].bytes);
+            assert (u_light.la_bank_reg == hist[7].bank);
           end
           if (writes(hist[8])) begin
-            assert (u_light.tally_bank_reg == hist[8].bank);
-            assert (u_light.tally_rounding_reg == (hist[8].bytes ? hist[8].rounding : '0));
+            assert (u_light.lw_units_reg == hist[8].light_units);
+            assert (u_light.lw_rounding_reg == hist[8].rounding);
+            assert (u_light.lw_count_mode_reg == hist[8].bytes);
+            assert (u_light.lw_bank_reg == hist[8].bank);
+          end
+          if (writes(hist[9])) begin
+            assert (u_light.tally_bank_reg == hist[9].bank);
+            assert (u_light.tally_rounding_reg == (hist[9].bytes ? hist[9].rounding : '0));
             assert (TALLY_W'(u_light.tally_lost0_reg) + TALLY_W'($signed(
-                hist[8].light_delta[0]
-            )) == TALLY_W'(hist[8].light_units));
+                hist[9].light_delta[0]
+            )) == TALLY_W'(hist[9].light_units));
             assert (TALLY_W'(u_light.tally_lost1_reg) + TALLY_W'($signed(
-                hist[8].light_delta[1]
-            )) == TALLY_W'(hist[8].light_units));
-          end else if (hist[8].valid) begin
-            assert (hist[8].light_delta == '0);
+                hist[9].light_delta[1]
+            )) == TALLY_W'(hist[9].light_units));
+          end else if (hist[9].valid) begin
+            assert (hist[9].light_delta == '0);
           end
         end
       end
@@ -502,44 +509,49 @@ module sre_formal_inv #(
 
         // the addressed counter before and after the add, and the other
         // counters of the word, which must not move
-        assign la_lane = hist[6].index[row*LIDX_W+:3];
-        assign la_mask = hist[6].bytes ? (WORD_W'(16'hFFFF) << {la_lane[2:1], 4'b0000}) :
+        assign la_lane = hist[7].index[row*LIDX_W+:3];
+        assign la_mask = hist[7].bytes ? (WORD_W'(16'hFFFF) << {la_lane[2:1], 4'b0000}) :
             (WORD_W'(8'hFF) << {la_lane, 3'b000});
         assign la_base = u_light.g_row[row].u_row.base_word;
         assign la_new = u_light.g_row[row].u_row.new_word;
-        assign la_old_counter = hist[6].bytes ? la_base[{la_lane[2:1], 4'b0000}+:16] :
+        assign la_old_counter = hist[7].bytes ? la_base[{la_lane[2:1], 4'b0000}+:16] :
             MIN_W'(la_base[{la_lane, 3'b000}+:8]);
-        assign la_new_counter = hist[6].bytes ? la_new[{la_lane[2:1], 4'b0000}+:16] :
+        assign la_new_counter = hist[7].bytes ? la_new[{la_lane[2:1], 4'b0000}+:16] :
             MIN_W'(la_new[{la_lane, 3'b000}+:8]);
         assign la_delta[row] = writes(
-            hist[6]
+            hist[7]
         ) ? ({5'd0, la_new_counter} - {5'd0, la_old_counter}) : '0;
 
         always_comb begin
           if (rst_n) begin
-            assert (u_light.g_row[row].u_row.lm_write_reg == writes(hist[5]));
-            assert (u_light.g_row[row].u_row.la_write_reg == writes(hist[6]));
-            assert (u_light.g_row[row].u_row.lw_write_reg == writes(hist[7]));
+            assert (u_light.g_row[row].u_row.lt_write_reg == writes(hist[5]));
+            assert (u_light.g_row[row].u_row.lm_write_reg == writes(hist[6]));
+            assert (u_light.g_row[row].u_row.la_write_reg == writes(hist[7]));
+            assert (u_light.g_row[row].u_row.lw_write_reg == writes(hist[8]));
             if (writes(hist[5])) begin
-              assert (u_light.g_row[row].u_row.lm_units_reg == clamped(hist[5].light_units));
-              assert (u_light.g_row[row].u_row.lm_count_mode_reg == hist[5].bytes);
-              assert (u_light.g_row[row].u_row.lm_bank_reg == hist[5].bank);
-            end
-            if (writes(hist[5])) begin
-              assert (u_light.g_row[row].u_row.lm_lane_reg == hist[5].index[row*LIDX_W+:3]);
+              assert (u_light.g_row[row].u_row.lt_units_reg == clamped(hist[5].light_units));
+              assert (u_light.g_row[row].u_row.lt_count_mode_reg == hist[5].bytes);
+              assert (u_light.g_row[row].u_row.lt_bank_reg == hist[5].bank);
+              assert (u_light.g_row[row].u_row.lt_lane_reg == hist[5].index[row*LIDX_W+:3]);
             end
             if (writes(hist[6])) begin
+              assert (u_light.g_row[row].u_row.lm_units_reg == clamped(hist[6].light_units));
+              assert (u_light.g_row[row].u_row.lm_count_mode_reg == hist[6].bytes);
+              assert (u_light.g_row[row].u_row.lm_bank_reg == hist[6].bank);
+              assert (u_light.g_row[row].u_row.lm_lane_reg == hist[6].index[row*LIDX_W+:3]);
+            end
+            if (writes(hist[7])) begin
               assert (((la_new ^ la_base) & ~la_mask) == '0);
               assert (u_light.g_row[row].u_row.la_lane_reg == la_lane);
-              assert (u_light.g_row[row].u_row.la_units_reg == clamped(hist[6].light_units));
+              assert (u_light.g_row[row].u_row.la_units_reg == clamped(hist[7].light_units));
               assert (u_light.g_row[row].u_row.la_lane_mask_reg ==
-                      (hist[6].bytes ?
+                      (hist[7].bytes ?
                        (WORD_W'(16'hFFFF) << {u_light.g_row[row].u_row.la_lane_reg[2:1], 4'b0000}) :
                        (WORD_W'(8'hFF) << {u_light.g_row[row].u_row.la_lane_reg, 3'b000})));
             end
-            if (writes(hist[7])) begin
-              assert (TALLY_W'(lw_lost) + TALLY_W'($signed(hist[7].light_delta[row])) ==
-                      TALLY_W'(hist[7].light_units));
+            if (writes(hist[8])) begin
+              assert (TALLY_W'(lw_lost) + TALLY_W'($signed(hist[8].light_delta[row])) ==
+                      TALLY_W'(hist[8].light_units));
             end
           end
         end

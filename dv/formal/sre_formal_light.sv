@@ -53,17 +53,20 @@ module sre_formal_light #(
   localparam int PACKET_W = 8;
   localparam int BYTE_W = 16;
 
-  // Stages after LR: 1 LM, 2 LA, 3 LW, 4 query result and tally add, 5 tally
-  // register. The reference applies an update when it reaches LA.
-  localparam int STAGES = 5;
-  localparam int AT_LA = 2;
-  localparam int AT_LW = 3;
-  localparam int AT_RESULT = 4;
-  localparam int AT_TALLY = 5;
+  // Stages after LR: 1 LT, 2 LM, 3 LA, 4 LW, 5 query result and tally add,
+  // 6 tally register. The reference applies an update when it reaches LA.
+  localparam int STAGES = 6;
+  localparam int AT_LM = 2;
+  localparam int AT_LA = 3;
+  localparam int AT_LW = 4;
+  localparam int AT_RESULT = 5;
+  localparam int AT_TALLY = 6;
 
-  // Bank ownership. The maintenance channel takes a bank only after its last
-  // operation has left the write window, and operations return to it only
-  // after the last maintenance read has been returned.
+  // Bank ownership. The maintenance channel takes a bank only after the last
+  // write of its operations has reached the RAM, and operations return to it
+  // only after the last maintenance read has been returned. The design needs
+  // five cycles from an operation to a maintenance request of its bank and
+  // one back, so these leave a margin of one and three cycles.
   localparam int OP_CLEAR_CYCLES = 6;
   localparam int MAINT_CLEAR_CYCLES = `SRE_MAINT_RD_LATENCY + 1;
   localparam int AGE_W = 3;
@@ -372,11 +375,15 @@ module sre_formal_light #(
   // Design taps
   // ---------------------------------------------------------------------------
   // At the formal size every row RAM is below the macro threshold and is
-  // built from flops, so its array is read in place.
+  // built from flops, so its array is read in place. The row presents a
+  // write to the RAM, whose input registers write the array one cycle later.
   logic [ROWS-1:0][BANKS-1:0][WORDS-1:0][WORD_W-1:0] dut_mem;
   logic [ROWS-1:0][BANKS-1:0]                        dut_wr_en;
   logic [ROWS-1:0][BANKS-1:0][ADDR_W-1:0]            dut_wr_addr;
   logic [ROWS-1:0][BANKS-1:0][WORD_W-1:0]            dut_wr_data;
+  logic [ROWS-1:0][BANKS-1:0]                        dut_array_wr_en;
+  logic [ROWS-1:0][BANKS-1:0][ADDR_W-1:0]            dut_array_wr_addr;
+  logic [ROWS-1:0][BANKS-1:0][WORD_W-1:0]            dut_array_wr_data;
   logic [ROWS-1:0][WORD_W-1:0]                       dut_base_word;
   logic [ROWS-1:0]                                   dut_lw_write;
   logic [ROWS-1:0]                                   dut_lw_bank;
@@ -387,6 +394,10 @@ module sre_formal_light #(
   logic [ROWS-1:0]                                   dut_w2_bank;
   logic [ROWS-1:0][ADDR_W-1:0]                       dut_w2_addr;
   logic [ROWS-1:0][WORD_W-1:0]                       dut_w2_word;
+  logic [ROWS-1:0]                                   dut_w3_write;
+  logic [ROWS-1:0]                                   dut_w3_bank;
+  logic [ROWS-1:0][ADDR_W-1:0]                       dut_w3_addr;
+  logic [ROWS-1:0][WORD_W-1:0]                       dut_w3_word;
   logic [ROWS-1:0]                                   dut_near_hit;
   logic [ROWS-1:0]                                   dut_far_hit;
 
@@ -401,12 +412,19 @@ module sre_formal_light #(
     assign dut_w2_bank[r]   = u_light.g_row[r].u_row.w2_bank_reg;
     assign dut_w2_addr[r]   = u_light.g_row[r].u_row.w2_addr_reg;
     assign dut_w2_word[r]   = u_light.g_row[r].u_row.w2_word_reg;
+    assign dut_w3_write[r]  = u_light.g_row[r].u_row.w3_write_reg;
+    assign dut_w3_bank[r]   = u_light.g_row[r].u_row.w3_bank_reg;
+    assign dut_w3_addr[r]   = u_light.g_row[r].u_row.w3_addr_reg;
+    assign dut_w3_word[r]   = u_light.g_row[r].u_row.w3_word_reg;
     assign dut_near_hit[r]  = u_light.g_row[r].u_row.la_near_hit_reg;
     assign dut_far_hit[r]   = u_light.g_row[r].u_row.la_far_hit_reg;
     for (genvar b = 0; b < BANKS; b++) begin : g_tap_bank
-      assign dut_wr_en[r][b]   = u_light.g_row[r].u_row.g_bank[b].wr_en;
-      assign dut_wr_addr[r][b] = u_light.g_row[r].u_row.g_bank[b].wr_addr;
-      assign dut_wr_data[r][b] = u_light.g_row[r].u_row.g_bank[b].wr_data;
+      assign dut_wr_en[r][b]         = u_light.g_row[r].u_row.g_bank[b].wr_en;
+      assign dut_wr_addr[r][b]       = u_light.g_row[r].u_row.g_bank[b].wr_addr;
+      assign dut_wr_data[r][b]       = u_light.g_row[r].u_row.g_bank[b].wr_data;
+      assign dut_array_wr_en[r][b]   = u_light.g_row[r].u_row.g_bank[b].u_ram.g_flops.array_wr_en;
+      assign dut_array_wr_addr[r][b] = u_light.g_row[r].u_row.g_bank[b].u_ram.g_flops.array_wr_addr;
+      assign dut_array_wr_data[r][b] = u_light.g_row[r].u_row.g_bank[b].u_ram.g_flops.array_wr_data;
       for (genvar w = 0; w < WORDS; w++) begin : g_tap_word
         assign dut_mem[r][b][w] = u_light.g_row[r].u_row.g_bank[b].u_ram.g_flops.mem_reg[w];
       end
@@ -445,17 +463,22 @@ module sre_formal_light #(
   assign unit_tally_rounding = u_light.tally_rounding_reg;
 
   logic [ROWS-1:0][WORD_W-1:0] tracked_mem;
+  logic [ROWS-1:0]             tracked_request;
+  logic [ROWS-1:0][WORD_W-1:0] tracked_request_data;
   logic [ROWS-1:0]             tracked_write;
   logic [ROWS-1:0][WORD_W-1:0] tracked_write_data;
   logic [ROWS-1:0][WORD_W-1:0] tracked_mem_next;
 
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
-      tracked_mem[r]        = dut_mem[r][tracked_bank[r]][tracked_addr[r]];
-      tracked_write[r]      = dut_wr_en[r][tracked_bank[r]] &&
-                              dut_wr_addr[r][tracked_bank[r]] == tracked_addr[r];
-      tracked_write_data[r] = dut_wr_data[r][tracked_bank[r]];
-      tracked_mem_next[r]   = tracked_write[r] ? tracked_write_data[r] : tracked_mem[r];
+      tracked_mem[r]          = dut_mem[r][tracked_bank[r]][tracked_addr[r]];
+      tracked_request[r]      = dut_wr_en[r][tracked_bank[r]] &&
+                                dut_wr_addr[r][tracked_bank[r]] == tracked_addr[r];
+      tracked_request_data[r] = dut_wr_data[r][tracked_bank[r]];
+      tracked_write[r]        = dut_array_wr_en[r][tracked_bank[r]] &&
+                                dut_array_wr_addr[r][tracked_bank[r]] == tracked_addr[r];
+      tracked_write_data[r]   = dut_array_wr_data[r][tracked_bank[r]];
+      tracked_mem_next[r]     = tracked_write[r] ? tracked_write_data[r] : tracked_mem[r];
     end
   end
 
@@ -463,16 +486,18 @@ module sre_formal_light #(
   // Sequential reference
   // ---------------------------------------------------------------------------
   // ref_word holds the tracked word after every update that has reached LA,
-  // and ref_prev the same one cycle earlier, which is what the RAM holds. In
-  // reset both take the RAM word, so the model starts from the arbitrary
-  // contents that the design holds.
+  // ref_prev the same one cycle earlier and ref_stored two cycles earlier,
+  // which is what the RAM array holds. In reset all three take the array
+  // word, so the model starts from the arbitrary contents of the design.
   logic [ROWS-1:0][WORD_W-1:0]    ref_word;
   logic [ROWS-1:0][WORD_W-1:0]    ref_prev;
+  logic [ROWS-1:0][WORD_W-1:0]    ref_stored;
   logic [ROWS-1:0]                la_hit;
   logic [ROWS-1:0][COUNTER_W-1:0] la_old;
   logic [ROWS-1:0][COUNTER_W-1:0] la_new;
   logic [ROWS-1:0][UNITS_W-1:0]   la_lost;
   logic [ROWS-1:0][WORD_W-1:0]    la_word;
+  logic [ROWS-1:0]                maint_request_hit;
   logic [ROWS-1:0]                maint_clear_hit;
 
   always_comb begin
@@ -484,6 +509,8 @@ module sre_formal_light #(
       la_lost[r] = lost_units(la_old[r], op_reg[AT_LA].mode, op_reg[AT_LA].units);
       la_word[r] = with_counter(ref_word[r], op_reg[AT_LA].mode, lane_of(op_reg[AT_LA], r),
                                 la_new[r]);
+      maint_request_hit[r] = maint_wr_bank[tracked_bank[r]] &&
+                             maint_wr_addr == tracked_addr[r];
       maint_clear_hit[r] = mwrite_bank_reg[tracked_bank[r]] &&
                            mwrite_addr_reg == tracked_addr[r];
     end
@@ -492,13 +519,16 @@ module sre_formal_light #(
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROWS; r++) begin
       if (!rst_n) begin
-        ref_word[r] <= tracked_mem_next[r];
-        ref_prev[r] <= tracked_mem_next[r];
+        ref_word[r]   <= tracked_mem_next[r];
+        ref_prev[r]   <= tracked_mem_next[r];
+        ref_stored[r] <= tracked_mem_next[r];
       end else if (maint_clear_hit[r]) begin
-        ref_word[r] <= '0;
-        ref_prev[r] <= '0;
+        ref_word[r]   <= '0;
+        ref_prev[r]   <= '0;
+        ref_stored[r] <= '0;
       end else begin
-        ref_prev[r] <= ref_word[r];
+        ref_prev[r]   <= ref_word[r];
+        ref_stored[r] <= ref_prev[r];
         if (op_reg[AT_LA].write && la_hit[r]) begin
           ref_word[r] <= la_word[r];
         end
@@ -545,14 +575,24 @@ module sre_formal_light #(
   // Forwarding and writes
   // ---------------------------------------------------------------------------
   // Every word that LA adds to or reads for a query equals the reference word
-  // after all earlier updates. Every write to the tracked word comes from the
-  // update at LW or from a maintenance write, and equals the reference.
+  // after all earlier updates. Every write that the row presents for the
+  // tracked word comes from the update at LW or from a maintenance write, and
+  // equals the reference. The array takes it one cycle later.
+  logic [ROWS-1:0] lm_hit;
   logic [ROWS-1:0] lw_hit;
+  logic [ROWS-1:0] w2_hit;
+  logic [ROWS-1:0] w3_hit;
 
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
+      lm_hit[r] = op_reg[AT_LM].valid && hits(op_reg[AT_LM], r, tracked_bank[r],
+                                              tracked_addr[r]);
       lw_hit[r] = op_reg[AT_LW].write && hits(op_reg[AT_LW], r, tracked_bank[r],
                                               tracked_addr[r]);
+      w2_hit[r] = op_reg[AT_LW+1].write && hits(op_reg[AT_LW+1], r, tracked_bank[r],
+                                                tracked_addr[r]);
+      w3_hit[r] = op_reg[AT_LW+2].write && hits(op_reg[AT_LW+2], r, tracked_bank[r],
+                                                tracked_addr[r]);
     end
   end
 
@@ -562,9 +602,16 @@ module sre_formal_light #(
         if ((op_reg[AT_LA].write || op_reg[AT_LA].query) && la_hit[r]) begin
           assert (dut_base_word[r] == ref_word[r]);
         end
-        assert (tracked_write[r] == (lw_hit[r] || maint_clear_hit[r]));
+        assert (tracked_request[r] == (lw_hit[r] || maint_request_hit[r]));
         if (lw_hit[r]) begin
-          assert (tracked_write_data[r] == ref_word[r]);
+          assert (tracked_request_data[r] == ref_word[r]);
+        end
+        if (maint_request_hit[r]) begin
+          assert (tracked_request_data[r] == '0);
+        end
+        assert (tracked_write[r] == (w2_hit[r] || maint_clear_hit[r]));
+        if (w2_hit[r]) begin
+          assert (tracked_write_data[r] == ref_prev[r]);
         end
         if (maint_clear_hit[r]) begin
           assert (tracked_write_data[r] == '0);
@@ -753,8 +800,8 @@ module sre_formal_light #(
     for (int s = 2; s <= MAINT_RD_LATENCY; s++) begin
       mread_hit_reg[s] <= mread_hit_reg[s-1];
     end
-    // the RAM is read one cycle after the request, and holds ref_prev then
-    mread_word_reg[2] <= ref_prev;
+    // the array is read one cycle after the request, and holds ref_stored then
+    mread_word_reg[2] <= ref_stored;
     for (int s = 3; s <= MAINT_RD_LATENCY; s++) begin
       mread_word_reg[s] <= mread_word_reg[s-1];
     end
@@ -773,15 +820,17 @@ module sre_formal_light #(
   // ---------------------------------------------------------------------------
   // Lemmas
   // ---------------------------------------------------------------------------
-  // Window registers that hold the tracked word agree with the reference, and
-  // the RAM holds the reference one cycle behind. With these the induction
-  // closes in a few steps.
+  // Window registers that hold the tracked word agree with the reference, the
+  // RAM input registers hold the write of W2 or of the maintenance channel,
+  // and the array holds the reference two cycles behind. With these the
+  // induction closes in a few steps.
   always_comb begin
     if (rst_n) begin
       for (int r = 0; r < ROWS; r++) begin
-        assert (tracked_mem[r] == ref_prev[r]);
+        assert (tracked_mem[r] == ref_stored[r]);
         assert (dut_lw_write[r] == op_reg[AT_LW].write);
         assert (dut_w2_write[r] == op_reg[AT_LW+1].write);
+        assert (dut_w3_write[r] == op_reg[AT_LW+2].write);
         if (op_reg[AT_LW].write) begin
           assert (dut_lw_bank[r] == op_reg[AT_LW].bank);
           assert (dut_lw_addr[r] == op_reg[AT_LW].index[r][IDX_W-1:LANE_W]);
@@ -790,12 +839,30 @@ module sre_formal_light #(
           assert (dut_w2_bank[r] == op_reg[AT_LW+1].bank);
           assert (dut_w2_addr[r] == op_reg[AT_LW+1].index[r][IDX_W-1:LANE_W]);
         end
+        if (op_reg[AT_LW+2].write) begin
+          assert (dut_w3_bank[r] == op_reg[AT_LW+2].bank);
+          assert (dut_w3_addr[r] == op_reg[AT_LW+2].index[r][IDX_W-1:LANE_W]);
+        end
         if (lw_hit[r]) begin
           assert (dut_lw_word[r] == ref_word[r]);
         end
-        if (op_reg[AT_LW+1].write && hits(op_reg[AT_LW+1], r, tracked_bank[r],
-                                          tracked_addr[r])) begin
+        if (w2_hit[r]) begin
           assert (dut_w2_word[r] == ref_prev[r]);
+        end
+        if (w3_hit[r]) begin
+          assert (dut_w3_word[r] == ref_stored[r]);
+        end
+        for (int b = 0; b < BANKS; b++) begin
+          assert (dut_array_wr_en[r][b] == ((op_reg[AT_LW+1].write &&
+                                             op_reg[AT_LW+1].bank == 1'(b)) ||
+                                            mwrite_bank_reg[b]));
+          if (mwrite_bank_reg[b]) begin
+            assert (dut_array_wr_addr[r][b] == mwrite_addr_reg);
+            assert (dut_array_wr_data[r][b] == '0);
+          end else if (op_reg[AT_LW+1].write && op_reg[AT_LW+1].bank == 1'(b)) begin
+            assert (dut_array_wr_addr[r][b] == op_reg[AT_LW+1].index[r][IDX_W-1:LANE_W]);
+            assert (dut_array_wr_data[r][b] == dut_w2_word[r]);
+          end
         end
         if ((op_reg[AT_LW].write || op_reg[AT_LW].query) && seen_reg[AT_LW].hit[r]) begin
           assert (dut_lw_old[r] == seen_reg[AT_LW].old_counter[r]);
@@ -870,6 +937,10 @@ module sre_formal_light #(
                op_reg[AT_LA].mode == `SRE_COUNT_PACKETS);
         cover (op_reg[AT_LA].write && la_hit[r] && dut_far_hit[r] &&
                op_reg[AT_LA].mode == `SRE_COUNT_BYTES);
+        // the nearest earlier write sits in W2 or in W3
+        cover (lm_hit[r] && !(op_reg[AT_LA].write && la_hit[r]) && !lw_hit[r] && w2_hit[r]);
+        cover (lm_hit[r] && !(op_reg[AT_LA].write && la_hit[r]) && !lw_hit[r] && !w2_hit[r] &&
+               w3_hit[r]);
       end
       cover (settled && tally_op.write && tally_seen.hit[0] && tally_seen.lost[0] != '0 &&
              tally_op.mode == `SRE_COUNT_PACKETS);

@@ -7,7 +7,7 @@ module sre_formal_order #(
     parameter int HEAVY_TABLES   = 2,
     parameter int HEAVY_DEPTH    = 4,
     parameter int LIGHT_COUNTERS = 64,
-    parameter int RSP_LATENCY    = 14,
+    parameter int RSP_LATENCY    = 15,
     parameter int TAG_BITS       = `SRE_TAG_W,
     parameter int FULL_PAYLOAD   = 1,
     parameter int LEMMAS         = 0
