@@ -52,13 +52,16 @@ bind sre_skid_buffer sre_skid_buffer_checker #(
 );
 
 bind sre_ram_1r1w sre_ram_1r1w_checker #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH),
-    .ADDR_W(ADDR_W)
+    .DEPTH            (DEPTH),
+    .WIDTH            (WIDTH),
+    .ADDR_W           (ADDR_W),
+    .REGISTERED_INPUTS(REGISTERED_INPUTS)
 ) u_sre_ram_1r1w_checker (
     .clk    (clk),
+    .rst_n  (rst_n),
     .rd_en  (rd_en),
     .rd_addr(rd_addr),
+    .rd_data(rd_data),
     .wr_en  (wr_en),
     .wr_addr(wr_addr)
 );

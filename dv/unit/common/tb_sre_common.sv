@@ -9,7 +9,9 @@ module tb_sre_common;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int MIN_TRANSFERS = 8000;
   localparam int STREAMS = 4;
-  localparam int RAMS = 5;
+  localparam int RAMS = 11;
+  localparam int MIN_RAM_READS = 10000;
+  localparam int MIN_RAW_READS = 100;
 
   // Valid and ready percentages of each traffic phase
   localparam int PHASES = 8;
@@ -92,72 +94,188 @@ module tb_sre_common;
   logic ram_done[RAMS];
   int reads_checked[RAMS];
   int rows_missed[RAMS];
-  int quick_reads[RAMS];
+  int raw_distance1[RAMS];
+  int raw_distance2[RAMS];
+  int collisions[RAMS];
 
   tb_sre_ram_harness #(
-      .DEPTH(16),
-      .WIDTH(32),
-      .SEED (21)
+      .DEPTH            (16),
+      .WIDTH            (32),
+      .REGISTERED_INPUTS(0),
+      .SEED             (21)
   ) u_ram_flops (
       .clk          (clk),
       .rst_n        (rst_n),
       .done         (ram_done[0]),
       .reads_checked(reads_checked[0]),
       .rows_missed  (rows_missed[0]),
-      .quick_reads  (quick_reads[0])
+      .raw_distance1(raw_distance1[0]),
+      .raw_distance2(raw_distance2[0]),
+      .collisions   (collisions[0])
   );
 
   tb_sre_ram_harness #(
-      .DEPTH(256),
-      .WIDTH(100),
-      .SEED (22)
+      .DEPTH            (256),
+      .WIDTH            (100),
+      .REGISTERED_INPUTS(0),
+      .SEED             (22)
   ) u_ram_256x100 (
       .clk          (clk),
       .rst_n        (rst_n),
       .done         (ram_done[1]),
       .reads_checked(reads_checked[1]),
       .rows_missed  (rows_missed[1]),
-      .quick_reads  (quick_reads[1])
+      .raw_distance1(raw_distance1[1]),
+      .raw_distance2(raw_distance2[1]),
+      .collisions   (collisions[1])
   );
 
   tb_sre_ram_harness #(
-      .DEPTH(`SRE_LIGHT_DEPTH(`SRE_LIGHT_COUNTERS)),
-      .WIDTH(`SRE_LIGHT_WORD_W),
-      .SEED (23)
+      .DEPTH            (`SRE_LIGHT_DEPTH(`SRE_LIGHT_COUNTERS)),
+      .WIDTH            (`SRE_LIGHT_WORD_W),
+      .REGISTERED_INPUTS(0),
+      .SEED             (23)
   ) u_ram_light (
       .clk          (clk),
       .rst_n        (rst_n),
       .done         (ram_done[2]),
       .reads_checked(reads_checked[2]),
       .rows_missed  (rows_missed[2]),
-      .quick_reads  (quick_reads[2])
+      .raw_distance1(raw_distance1[2]),
+      .raw_distance2(raw_distance2[2]),
+      .collisions   (collisions[2])
   );
 
   tb_sre_ram_harness #(
-      .DEPTH(`SRE_HEAVY_DEPTH),
-      .WIDTH(`SRE_BUCKET_W),
-      .SEED (24)
+      .DEPTH            (`SRE_HEAVY_DEPTH),
+      .WIDTH            (`SRE_BUCKET_W),
+      .REGISTERED_INPUTS(0),
+      .SEED             (24)
   ) u_ram_heavy (
       .clk          (clk),
       .rst_n        (rst_n),
       .done         (ram_done[3]),
       .reads_checked(reads_checked[3]),
       .rows_missed  (rows_missed[3]),
-      .quick_reads  (quick_reads[3])
+      .raw_distance1(raw_distance1[3]),
+      .raw_distance2(raw_distance2[3]),
+      .collisions   (collisions[3])
   );
 
   // a reduced heavy sub-table, tiled but shallower than one tile
   tb_sre_ram_harness #(
-      .DEPTH(32),
-      .WIDTH(`SRE_BUCKET_W),
-      .SEED (25)
+      .DEPTH            (32),
+      .WIDTH            (`SRE_BUCKET_W),
+      .REGISTERED_INPUTS(0),
+      .SEED             (25)
   ) u_ram_heavy_short (
       .clk          (clk),
       .rst_n        (rst_n),
       .done         (ram_done[4]),
       .reads_checked(reads_checked[4]),
       .rows_missed  (rows_missed[4]),
-      .quick_reads  (quick_reads[4])
+      .raw_distance1(raw_distance1[4]),
+      .raw_distance2(raw_distance2[4]),
+      .collisions   (collisions[4])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Registered RAM configurations
+  // ---------------------------------------------------------------------------
+  tb_sre_ram_harness #(
+      .DEPTH            (16),
+      .WIDTH            (32),
+      .REGISTERED_INPUTS(1),
+      .SEED             (31)
+  ) u_ram_flops_registered (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .done         (ram_done[5]),
+      .reads_checked(reads_checked[5]),
+      .rows_missed  (rows_missed[5]),
+      .raw_distance1(raw_distance1[5]),
+      .raw_distance2(raw_distance2[5]),
+      .collisions   (collisions[5])
+  );
+
+  tb_sre_ram_harness #(
+      .DEPTH            (128),
+      .WIDTH            (64),
+      .REGISTERED_INPUTS(1),
+      .SEED             (32)
+  ) u_ram_128x64_registered (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .done         (ram_done[6]),
+      .reads_checked(reads_checked[6]),
+      .rows_missed  (rows_missed[6]),
+      .raw_distance1(raw_distance1[6]),
+      .raw_distance2(raw_distance2[6]),
+      .collisions   (collisions[6])
+  );
+
+  tb_sre_ram_harness #(
+      .DEPTH            (512),
+      .WIDTH            (64),
+      .REGISTERED_INPUTS(1),
+      .SEED             (33)
+  ) u_ram_512x64_registered (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .done         (ram_done[7]),
+      .reads_checked(reads_checked[7]),
+      .rows_missed  (rows_missed[7]),
+      .raw_distance1(raw_distance1[7]),
+      .raw_distance2(raw_distance2[7]),
+      .collisions   (collisions[7])
+  );
+
+  tb_sre_ram_harness #(
+      .DEPTH            (512),
+      .WIDTH            (100),
+      .REGISTERED_INPUTS(1),
+      .SEED             (34)
+  ) u_ram_512x100_registered (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .done         (ram_done[8]),
+      .reads_checked(reads_checked[8]),
+      .rows_missed  (rows_missed[8]),
+      .raw_distance1(raw_distance1[8]),
+      .raw_distance2(raw_distance2[8]),
+      .collisions   (collisions[8])
+  );
+
+  tb_sre_ram_harness #(
+      .DEPTH            (`SRE_LIGHT_DEPTH(`SRE_LIGHT_COUNTERS)),
+      .WIDTH            (`SRE_LIGHT_WORD_W),
+      .REGISTERED_INPUTS(1),
+      .SEED             (35)
+  ) u_ram_light_registered (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .done         (ram_done[9]),
+      .reads_checked(reads_checked[9]),
+      .rows_missed  (rows_missed[9]),
+      .raw_distance1(raw_distance1[9]),
+      .raw_distance2(raw_distance2[9]),
+      .collisions   (collisions[9])
+  );
+
+  tb_sre_ram_harness #(
+      .DEPTH            (32),
+      .WIDTH            (`SRE_BUCKET_W),
+      .REGISTERED_INPUTS(1),
+      .SEED             (36)
+  ) u_ram_short_registered (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .done         (ram_done[10]),
+      .reads_checked(reads_checked[10]),
+      .rows_missed  (rows_missed[10]),
+      .raw_distance1(raw_distance1[10]),
+      .raw_distance2(raw_distance2[10]),
+      .collisions   (collisions[10])
   );
 
   // ---------------------------------------------------------------------------
@@ -205,9 +323,12 @@ module tb_sre_common;
       if (transfers[stream] < MIN_TRANSFERS || full_hits[stream] == 0) failures++;
     end
     for (int ram = 0; ram < RAMS; ram++) begin
-      $display("ram %0d: %0d reads checked, %0d read after write, %0d rows unread", ram,
-               reads_checked[ram], quick_reads[ram], rows_missed[ram]);
-      if (reads_checked[ram] < 10000 || quick_reads[ram] == 0 || rows_missed[ram] != 0) begin
+      $display("ram %0d: %0d reads checked, %0d rows unread", ram, reads_checked[ram],
+               rows_missed[ram]);
+      $display("ram %0d: %0d reads after write at distance 1, %0d at distance 2, %0d collisions",
+               ram, raw_distance1[ram], raw_distance2[ram], collisions[ram]);
+      if (reads_checked[ram] < MIN_RAM_READS || raw_distance1[ram] < MIN_RAW_READS ||
+          raw_distance2[ram] < MIN_RAW_READS || collisions[ram] == 0 || rows_missed[ram] != 0) begin
         failures++;
       end
     end
