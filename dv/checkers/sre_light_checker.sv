@@ -28,15 +28,17 @@ module sre_light_checker #(
     input logic [      35:0] lop_vote_plus,
 
     // maintenance and tallies
-    input logic         maint_bank,
-    input logic         maint_all_banks,
-    input logic         maint_light_rd_en,
-    input logic         maint_light_wr_en,
-    input logic [127:0] light_maint_rd_data,
-    input logic [  1:0] tally_clear,
-    input logic [ 95:0] light_lost0,
-    input logic [ 95:0] light_lost1,
-    input logic [ 95:0] light_rounding,
+    input logic              maint_bank,
+    input logic              maint_all_banks,
+    input logic              maint_light_rd_en,
+    input logic [ADDR_W-1:0] maint_rd_addr,
+    input logic              maint_light_wr_en,
+    input logic [ADDR_W-1:0] maint_wr_addr,
+    input logic [     127:0] light_maint_rd_data,
+    input logic [       1:0] tally_clear,
+    input logic [      95:0] light_lost0,
+    input logic [      95:0] light_lost1,
+    input logic [      95:0] light_rounding,
 
     // query result
     input logic        qres_valid,
@@ -48,13 +50,6 @@ module sre_light_checker #(
     input logic [35:0] qres_vote_plus,
     input logic [15:0] qres_light_min,
     input logic        stat_light_sat,
-
-    // registered maintenance requests
-    input logic              store_maint_rd_en,
-    input logic              store_maint_rd_bank,
-    input logic [ADDR_W-1:0] store_maint_rd_addr,
-    input logic [       1:0] store_maint_wr_en,
-    input logic [ADDR_W-1:0] store_maint_wr_addr,
 
     // internal, row r at [W*r +: W], RAM i = 2 * row + bank
     input logic [       127:0] row_base_word,
@@ -75,7 +70,7 @@ module sre_light_checker #(
 );
 
   localparam int DEPTH = `SRE_LIGHT_DEPTH(LIGHT_COUNTERS);
-  localparam int LATENCY = 4;
+  localparam int LATENCY = `SRE_LIGHT_LATENCY;
   localparam int HISTORY = LATENCY + 1;
   localparam int ROWS = 2;
   localparam int BANKS = 2;
@@ -83,6 +78,11 @@ module sre_light_checker #(
   localparam int GUARD = 4;
   localparam longint PACKET_MAX = 255;
   localparam longint BYTE_MAX = 65535;
+
+  // cycles from LR to the later stages
+  localparam int AT_LA = `SRE_RAM_RD_LATENCY_REGISTERED;
+  localparam int AT_LW = AT_LA + 1;
+  localparam int AT_TALLY = AT_LW + 1;
 
   typedef struct packed {
     logic              query;
@@ -204,38 +204,52 @@ module sre_light_checker #(
   // ---------------------------------------------------------------------------
   // Forwarding
   // ---------------------------------------------------------------------------
-  // A read at LR sees every write of an earlier cycle. Writes in the read
-  // cycle and the two after it, up to the LW write of the operation one stage
-  // ahead, must be forwarded, youngest first, from the same bank and word.
-  logic [       RAMS-1:0] wr_en_hist  [1:2];
-  logic [RAMS*ADDR_W-1:0] wr_addr_hist[1:2];
-  logic [    RAMS*64-1:0] wr_data_hist[1:2];
+  // A read presented at LR sees every write presented in an earlier cycle.
+  // Writes presented in the read cycle and the three after it, up to the LW
+  // write of the operation one stage ahead, must be forwarded, youngest first,
+  // from the same bank and word. The one in the read cycle meets the read on
+  // one tile edge, where the RAM returns undefined data.
+  localparam int WINDOW = AT_LA + 1;
+  localparam int FROM_RAM = WINDOW;
+
+  logic [       RAMS-1:0] wr_en_hist  [1:WINDOW-1];
+  logic [RAMS*ADDR_W-1:0] wr_addr_hist[1:WINDOW-1];
+  logic [    RAMS*64-1:0] wr_data_hist[1:WINDOW-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_en_hist[1] <= '0;
-      wr_en_hist[2] <= '0;
+      for (int k = 1; k < WINDOW; k++) begin
+        wr_en_hist[k] <= '0;
+      end
     end else begin
       wr_en_hist[1] <= ram_wr_en;
-      wr_en_hist[2] <= wr_en_hist[1];
+      for (int k = 2; k < WINDOW; k++) begin
+        wr_en_hist[k] <= wr_en_hist[k-1];
+      end
     end
     wr_addr_hist[1] <= ram_wr_addr;
-    wr_addr_hist[2] <= wr_addr_hist[1];
     wr_data_hist[1] <= ram_wr_data;
-    wr_data_hist[2] <= wr_data_hist[1];
+    for (int k = 2; k < WINDOW; k++) begin
+      wr_addr_hist[k] <= wr_addr_hist[k-1];
+      wr_data_hist[k] <= wr_data_hist[k-1];
+    end
   end
 
+  // source[r] is the age of the write the word comes from, 0 for the LW
+  // write of this cycle, or FROM_RAM
   logic [127:0] expected_base;
+  logic [127:0] ram_base;
   logic [  1:0] forwarded;
+  int           source        [ROWS];
 
   always_comb begin
-    logic [       RAMS-1:0] en   [3];
-    logic [RAMS*ADDR_W-1:0] addrs[3];
-    logic [    RAMS*64-1:0] data [3];
+    logic [       RAMS-1:0] en   [WINDOW];
+    logic [RAMS*ADDR_W-1:0] addrs[WINDOW];
+    logic [    RAMS*64-1:0] data [WINDOW];
     en[0]    = ram_wr_en;
     addrs[0] = ram_wr_addr;
     data[0]  = ram_wr_data;
-    for (int k = 1; k <= 2; k++) begin
+    for (int k = 1; k < WINDOW; k++) begin
       en[k]    = wr_en_hist[k];
       addrs[k] = wr_addr_hist[k];
       data[k]  = wr_data_hist[k];
@@ -243,37 +257,83 @@ module sre_light_checker #(
     for (int r = 0; r < ROWS; r++) begin
       int ram;
       logic [ADDR_W-1:0] addr;
-      ram                     = 2 * r + int'(op_hist[2].bank);
-      addr                    = op_hist[2].index[IDX_W*r+3+:ADDR_W];
+      ram                     = 2 * r + int'(op_hist[AT_LA].bank);
+      addr                    = op_hist[AT_LA].index[IDX_W*r+3+:ADDR_W];
+      ram_base[64*r+:64]      = ram_rd_data[64*ram+:64];
       expected_base[64*r+:64] = ram_rd_data[64*ram+:64];
       forwarded[r]            = 1'b0;
-      for (int k = 2; k >= 0; k--) begin
+      source[r]               = FROM_RAM;
+      for (int k = WINDOW - 1; k >= 0; k--) begin
         if (en[k][ram] && addrs[k][ADDR_W*ram+:ADDR_W] == addr) begin
           expected_base[64*r+:64] = data[k][64*ram+:64];
           forwarded[r]            = 1'b1;
+          source[r]               = k;
         end
       end
     end
   end
 
+  logic based;
+
+  assign based = live >= AT_LA && (op_hist[AT_LA].query || op_hist[AT_LA].write);
+
   generate
     for (genvar r = 0; r < ROWS; r++) begin : g_row_checks
+      logic packets;
+      logic bytes;
+      logic differs;
+
+      assign packets = based && op_hist[AT_LA].mode == 1'b0;
+      assign bytes   = based && op_hist[AT_LA].mode == 1'b1;
+      assign differs = expected_base[64*r+:64] != ram_base[64*r+:64];
+
       a_forward_word :
       assert property (@(posedge clk) disable iff (!rst_n)
-          live >= 2 && (op_hist[2].query || op_hist[2].write) |->
-          row_base_word[64*r+:64] == expected_base[64*r+:64])
+          based |-> row_base_word[64*r+:64] == expected_base[64*r+:64])
       else
         $error(
-            "sre_light: row %0d word %h at LA, expected %h (forwarded %b)",
+            "sre_light: row %0d word %h at LA, expected %h (forwarded %b, age %0d)",
             r,
             row_base_word[64*r+:64],
             expected_base[64*r+:64],
-            forwarded[r]
+            forwarded[r],
+            source[r]
         );
 
       c_forwarded :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          live >= 2 && (op_hist[2].query || op_hist[2].write) && forwarded[r]);
+      cover property (@(posedge clk) disable iff (!rst_n) based && forwarded[r]);
+
+      // A forwarded word that differs from the RAM word shows that the
+      // forward was needed
+      c_base_near_packets :
+      cover property (@(posedge clk) disable iff (!rst_n) packets && source[r] == 0 && differs);
+
+      c_base_lw_packets :
+      cover property (@(posedge clk) disable iff (!rst_n) packets && source[r] == 1 && differs);
+
+      c_base_w2_packets :
+      cover property (@(posedge clk) disable iff (!rst_n) packets && source[r] == 2 && differs);
+
+      c_base_w3_packets :
+      cover property (@(posedge clk) disable iff (!rst_n) packets && source[r] == 3 && differs);
+
+      c_base_ram_packets :
+      cover property (@(posedge clk) disable iff (!rst_n) packets && source[r] == FROM_RAM);
+
+      c_base_near_bytes :
+      cover property (@(posedge clk) disable iff (!rst_n) bytes && source[r] == 0 && differs);
+
+      c_base_lw_bytes :
+      cover property (@(posedge clk) disable iff (!rst_n) bytes && source[r] == 1 && differs);
+
+      c_base_w2_bytes :
+      cover property (@(posedge clk) disable iff (!rst_n) bytes && source[r] == 2 && differs);
+
+      c_base_w3_bytes :
+      cover property (@(posedge clk) disable iff (!rst_n) bytes && source[r] == 3 && differs);
+
+      c_base_ram_bytes :
+      cover property (@(posedge clk) disable iff (!rst_n) bytes && source[r] == FROM_RAM);
     end
   endgenerate
 
@@ -292,8 +352,8 @@ module sre_light_checker #(
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       longint sum;
-      sum = longint'(row_old_counter[16*r+:16]) + longint'(op_hist[3].amount);
-      exp_lost[r] = (sum > max_of(op_hist[3].mode)) ? sum - max_of(op_hist[3].mode) : 0;
+      sum = longint'(row_old_counter[16*r+:16]) + longint'(op_hist[AT_LW].amount);
+      exp_lost[r] = (sum > max_of(op_hist[AT_LW].mode)) ? sum - max_of(op_hist[AT_LW].mode) : 0;
     end
   end
 
@@ -301,68 +361,68 @@ module sre_light_checker #(
     for (int r = 0; r < ROWS; r++) begin
       exp_lost_d1[r] <= exp_lost[r];
     end
-    exp_sat_d1 <= op_hist[3].write && (exp_lost[0] != 0 || exp_lost[1] != 0);
+    exp_sat_d1 <= op_hist[AT_LW].write && (exp_lost[0] != 0 || exp_lost[1] != 0);
   end
 
   generate
     for (genvar r = 0; r < ROWS; r++) begin : g_sat_checks
       a_old_counter :
       assert property (@(posedge clk) disable iff (!rst_n)
-          live >= 3 && (op_hist[3].query || op_hist[3].write) |->
+          live >= AT_LW && (op_hist[AT_LW].query || op_hist[AT_LW].write) |->
           64'(row_old_counter[16*r+:16]) ==
           counter_of(
-          base_word_d1[64*r+:64], op_hist[3].mode, op_hist[3].index[IDX_W*r+:3]
+          base_word_d1[64*r+:64], op_hist[AT_LW].mode, op_hist[AT_LW].index[IDX_W*r+:3]
       ))
       else $error("sre_light: row %0d old counter is not the addressed counter", r);
 
       a_counter_saturates :
       assert property (@(posedge clk) disable iff (!rst_n)
-          live >= 3 && op_hist[3].write |->
+          live >= AT_LW && op_hist[AT_LW].write |->
           counter_of(
-          row_lw_word[64*r+:64], op_hist[3].mode, op_hist[3].index[IDX_W*r+:3]
-      ) == longint'(row_old_counter[16*r+:16]) + longint'(op_hist[3].amount) - exp_lost[r])
+          row_lw_word[64*r+:64], op_hist[AT_LW].mode, op_hist[AT_LW].index[IDX_W*r+:3]
+      ) == longint'(row_old_counter[16*r+:16]) + longint'(op_hist[AT_LW].amount) - exp_lost[r])
       else $error("sre_light: row %0d counter is not the saturated sum", r);
 
       a_other_lanes_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
-          live >= 3 && op_hist[3].write |->
+          live >= AT_LW && op_hist[AT_LW].write |->
           ((row_lw_word[64*r+:64] ^ base_word_d1[64*r+:64]) &
            ~lane_mask(
-          op_hist[3].mode, op_hist[3].index[IDX_W*r+:3]
+          op_hist[AT_LW].mode, op_hist[AT_LW].index[IDX_W*r+:3]
       )) == '0)
       else $error("sre_light: row %0d update changed another counter", r);
 
       a_write_at_lw :
       assert property (@(posedge clk) disable iff (!rst_n)
-          live >= 3 && op_hist[3].write |->
-          ram_wr_en[2*r+int'(op_hist[3].bank)] &&
-          ram_wr_addr[ADDR_W*(2*r+int'(op_hist[3].bank))+:ADDR_W] ==
-          op_hist[3].index[IDX_W*r+3+:ADDR_W] &&
-          ram_wr_data[64*(2*r+int'(op_hist[3].bank))+:64] == row_lw_word[64*r+:64])
+          live >= AT_LW && op_hist[AT_LW].write |->
+          ram_wr_en[2*r+int'(op_hist[AT_LW].bank)] &&
+          ram_wr_addr[ADDR_W*(2*r+int'(op_hist[AT_LW].bank))+:ADDR_W] ==
+          op_hist[AT_LW].index[IDX_W*r+3+:ADDR_W] &&
+          ram_wr_data[64*(2*r+int'(op_hist[AT_LW].bank))+:64] == row_lw_word[64*r+:64])
       else $error("sre_light: row %0d update not written at LW", r);
 
       c_saturated :
       cover property (@(posedge clk) disable iff (!rst_n)
-          live >= 3 && op_hist[3].write && exp_lost[r] != 0);
+          live >= AT_LW && op_hist[AT_LW].write && exp_lost[r] != 0);
     end
   endgenerate
 
   a_no_stray_write :
-  assert property (@(posedge clk) disable iff (!rst_n) live >= 3 && !op_hist[3].write && !$past(
-      maint_light_wr_en
-  ) |-> ram_wr_en == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) live >= AT_LW && !op_hist[AT_LW].write &&
+      !maint_light_wr_en |-> ram_wr_en == '0)
   else $error("sre_light: RAM write without an update or maintenance request");
 
   a_tally_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live >= 4 |-> tally_valid == op_hist[4].write &&
-      (!tally_valid || tally_bank == op_hist[4].bank &&
+      live >= AT_TALLY |-> tally_valid == op_hist[AT_TALLY].write &&
+      (!tally_valid || tally_bank == op_hist[AT_TALLY].bank &&
        longint'(tally_lost0) == exp_lost_d1[0] && longint'(tally_lost1) == exp_lost_d1[1] &&
-       tally_rounding == (op_hist[4].mode ? op_hist[4].rounding : 6'd0)))
+       tally_rounding == (op_hist[AT_TALLY].mode ? op_hist[AT_TALLY].rounding : 6'd0)))
   else $error("sre_light: lost units or rounding disagree with the counter update");
 
   a_stat_light_sat :
-  assert property (@(posedge clk) disable iff (!rst_n) live >= 4 |-> stat_light_sat == exp_sat_d1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live >= AT_TALLY |-> stat_light_sat == exp_sat_d1)
   else $error("sre_light: stat_light_sat disagrees with the lost units");
 
   // ---------------------------------------------------------------------------
@@ -415,9 +475,18 @@ module sre_light_checker #(
   // ---------------------------------------------------------------------------
   // Sequential mirror of both banks
   // ---------------------------------------------------------------------------
-  // The mirror takes each row's LW write and the registered maintenance
-  // clears as they reach the RAM ports, so it holds what a sequential read of
-  // each word returns. It lives across resets like the RAMs do, and a word
+  // maintenance writes per bank, decoded from the ports
+  logic [BANKS-1:0] maint_clear;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      maint_clear[b] = maint_light_wr_en && (maint_all_banks || maint_bank == 1'(b));
+    end
+  end
+
+  // The mirror takes each row's LW write and the maintenance clears in the
+  // cycle they are presented to the RAMs, so it holds what a sequential read
+  // of each word returns. It lives across resets like the RAMs do, and a word
   // counts as known once it has been written.
   logic [63:0] mirror[BANKS][ROWS][DEPTH];
   bit          known [BANKS][ROWS][DEPTH];
@@ -434,19 +503,19 @@ module sre_light_checker #(
       end
     end
     for (int b = 0; b < BANKS; b++) begin
-      if (store_maint_wr_en[b]) begin
+      if (maint_clear[b]) begin
         for (int r = 0; r < ROWS; r++) begin
-          mirror[b][r][store_maint_wr_addr] <= '0;
-          known[b][r][store_maint_wr_addr]  <= 1'b1;
+          mirror[b][r][maint_wr_addr] <= '0;
+          known[b][r][maint_wr_addr]  <= 1'b1;
         end
       end
     end
   end
 
   // The word as a sequential read sees it in this cycle, after the writes
-  // that reach the RAM ports in this cycle
+  // presented in this cycle
   function automatic logic [63:0] sequential_word(logic bank, int r, logic [ADDR_W-1:0] addr);
-    if (store_maint_wr_en[bank] && store_maint_wr_addr == addr) begin
+    if (maint_clear[bank] && maint_wr_addr == addr) begin
       return '0;
     end
     if (row_lw_write[r] && row_lw_bank[r] == bank && row_lw_addr[ADDR_W*r+:ADDR_W] == addr) begin
@@ -456,7 +525,7 @@ module sre_light_checker #(
   endfunction
 
   function automatic bit sequential_known(logic bank, int r, logic [ADDR_W-1:0] addr);
-    return known[bank][r][addr] || (store_maint_wr_en[bank] && store_maint_wr_addr == addr) ||
+    return known[bank][r][addr] || (maint_clear[bank] && maint_wr_addr == addr) ||
         (row_lw_write[r] && row_lw_bank[r] == bank && row_lw_addr[ADDR_W*r+:ADDR_W] == addr);
   endfunction
 
@@ -472,24 +541,25 @@ module sre_light_checker #(
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       logic [ADDR_W-1:0] addr;
-      addr        = op_hist[2].index[IDX_W*r+3+:ADDR_W];
-      la_known[r] = sequential_known(op_hist[2].bank, r, addr);
-      la_equal[r] = row_base_word[64*r+:64] == sequential_word(op_hist[2].bank, r, addr);
+      addr        = op_hist[AT_LA].index[IDX_W*r+3+:ADDR_W];
+      la_known[r] = sequential_known(op_hist[AT_LA].bank, r, addr);
+      la_equal[r] = row_base_word[64*r+:64] == sequential_word(op_hist[AT_LA].bank, r, addr);
     end
   end
 
   a_read_initialized :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live >= 2 && (op_hist[2].query || op_hist[2].write) |-> &la_known)
-  else $error("sre_light: bank %0d read at LA before its words were written", op_hist[2].bank);
+      live >= AT_LA && (op_hist[AT_LA].query || op_hist[AT_LA].write) |-> &la_known)
+  else $error("sre_light: bank %0d read at LA before its words were written", op_hist[AT_LA].bank);
 
   a_forward_la :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live >= 2 && (op_hist[2].query || op_hist[2].write) |-> &la_equal)
+      live >= AT_LA && (op_hist[AT_LA].query || op_hist[AT_LA].write) |-> &la_equal)
   else $error("sre_light: LA words differ from a sequential read in rows %b", ~la_equal);
 
-  // Maintenance reads return the sequential word at the RAM read cycle
-  localparam int MAINT_DATA_DELAY = `SRE_MAINT_RD_LATENCY - 1;
+  // A maintenance read returns the sequential word of its enable cycle
+  // SRE_MAINT_RD_LATENCY cycles later
+  localparam int MAINT_DATA_DELAY = `SRE_MAINT_RD_LATENCY;
 
   logic [127:0] maint_expected[1:MAINT_DATA_DELAY];
   logic         maint_expect  [1:MAINT_DATA_DELAY];
@@ -497,14 +567,14 @@ module sre_light_checker #(
   always_ff @(posedge clk) begin
     logic [127:0] words;
     logic         defined;
-    defined = store_maint_rd_en;
+    defined = maint_light_rd_en;
     for (int r = 0; r < ROWS; r++) begin
-      words[64*r+:64] = mirror[store_maint_rd_bank][r][store_maint_rd_addr];
-      defined &= known[store_maint_rd_bank][r][store_maint_rd_addr];
+      words[64*r+:64] = mirror[maint_bank][r][maint_rd_addr];
+      defined &= known[maint_bank][r][maint_rd_addr];
       // a write to the read address in the read cycle leaves the data undefined
-      if ((row_lw_write[r] && row_lw_bank[r] == store_maint_rd_bank &&
-           row_lw_addr[ADDR_W*r+:ADDR_W] == store_maint_rd_addr) ||
-          (store_maint_wr_en[store_maint_rd_bank] && store_maint_wr_addr == store_maint_rd_addr)) begin
+      if ((row_lw_write[r] && row_lw_bank[r] == maint_bank &&
+           row_lw_addr[ADDR_W*r+:ADDR_W] == maint_rd_addr) ||
+          (maint_clear[maint_bank] && maint_wr_addr == maint_rd_addr)) begin
         defined = 1'b0;
       end
     end
@@ -523,6 +593,21 @@ module sre_light_checker #(
       maint_expect[MAINT_DATA_DELAY] |-> light_maint_rd_data == maint_expected[MAINT_DATA_DELAY])
   else $error("sre_light: maintenance read data differs from the sequential words");
 
+  // A maintenance write is presented to both rows in its enable cycle, so
+  // the wrapper input registers put it in the RAM one cycle later
+  generate
+    for (genvar i = 0; i < RAMS; i++) begin : g_maint_write_checks
+      a_maint_write_presented :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          maint_clear[i%BANKS] |-> ram_wr_en[i] && ram_wr_addr[ADDR_W*i+:ADDR_W] == maint_wr_addr &&
+          ram_wr_data[64*i+:64] == '0)
+      else $error("sre_light: maintenance write not presented to RAM %0d in its cycle", i);
+    end
+  endgenerate
+
+  c_maint_read :
+  cover property (@(posedge clk) disable iff (!rst_n) maint_expect[MAINT_DATA_DELAY]);
+
   // ---------------------------------------------------------------------------
   // Counters never fall
   // ---------------------------------------------------------------------------
@@ -533,14 +618,17 @@ module sre_light_checker #(
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       logic [63:0] previous;
-      previous = mirror[op_hist[3].bank][r][op_hist[3].index[IDX_W*r+3+:ADDR_W]];
+      previous = mirror[op_hist[AT_LW].bank][r][op_hist[AT_LW].index[IDX_W*r+3+:ADDR_W]];
       counters_kept[r] = 1'b1;
-      if (!known[op_hist[3].bank][r][op_hist[3].index[IDX_W*r+3+:ADDR_W]]) begin
+      if (!known[op_hist[AT_LW].bank][r][op_hist[AT_LW].index[IDX_W*r+3+:ADDR_W]]) begin
         continue;
       end
       for (int lane = 0; lane < 8; lane++) begin
-        if (counter_of(row_lw_word[64*r+:64], op_hist[3].mode, 3'(lane)) <
-            counter_of(previous, op_hist[3].mode, 3'(lane))) begin
+        if (counter_of(
+                row_lw_word[64*r+:64], op_hist[AT_LW].mode, 3'(lane)
+            ) < counter_of(
+                previous, op_hist[AT_LW].mode, 3'(lane)
+            )) begin
           counters_kept[r] = 1'b0;
         end
       end
@@ -549,9 +637,13 @@ module sre_light_checker #(
 
   a_counters_never_fall :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live >= 3 && op_hist[3].write |-> &counters_kept)
-  else $error("sre_light: update at index %h lowers a counter in rows %b", op_hist[3].index,
-              ~counters_kept);
+      live >= AT_LW && op_hist[AT_LW].write |-> &counters_kept)
+  else
+    $error(
+        "sre_light: update at index %h lowers a counter in rows %b",
+        op_hist[AT_LW].index,
+        ~counters_kept
+    );
 
   // ---------------------------------------------------------------------------
   // Sum conservation of an update
@@ -573,11 +665,11 @@ module sre_light_checker #(
     for (int r = 0; r < ROWS; r++) begin
       logic [63:0] previous;
       logic [ 2:0] lane;
-      previous = mirror[op_hist[3].bank][r][op_hist[3].index[IDX_W*r+3+:ADDR_W]];
-      lane = op_hist[3].index[IDX_W*r+:3];
-      counter_change[r] = !op_hist[3].write ? 0 :
-          counter_of(row_lw_word[64*r+:64], op_hist[3].mode, lane) -
-          counter_of(previous, op_hist[3].mode, lane);
+      previous = mirror[op_hist[AT_LW].bank][r][op_hist[AT_LW].index[IDX_W*r+3+:ADDR_W]];
+      lane = op_hist[AT_LW].index[IDX_W*r+:3];
+      counter_change[r] = !op_hist[AT_LW].write ? 0 :
+          counter_of(row_lw_word[64*r+:64], op_hist[AT_LW].mode, lane) -
+          counter_of(previous, op_hist[AT_LW].mode, lane);
     end
   end
 
@@ -698,7 +790,9 @@ bind sre_light sre_light_checker #(
     .maint_bank(maint_bank),
     .maint_all_banks(maint_all_banks),
     .maint_light_rd_en(maint_light_rd_en),
+    .maint_rd_addr(maint_rd_addr),
     .maint_light_wr_en(maint_light_wr_en),
+    .maint_wr_addr(maint_wr_addr),
     .light_maint_rd_data(light_maint_rd_data),
     .tally_clear(tally_clear),
     .light_lost0(light_lost0),
@@ -713,11 +807,6 @@ bind sre_light sre_light_checker #(
     .qres_vote_plus(qres_vote_plus),
     .qres_light_min(qres_light_min),
     .stat_light_sat(stat_light_sat),
-    .store_maint_rd_en(maint_rd_en_reg),
-    .store_maint_rd_bank(maint_rd_bank_reg),
-    .store_maint_rd_addr(maint_rd_addr_reg),
-    .store_maint_wr_en(maint_wr_en_reg),
-    .store_maint_wr_addr(maint_wr_addr_reg),
     .row_base_word({g_row[1].u_row.base_word, g_row[0].u_row.base_word}),
     .row_old_counter({g_row[1].u_row.old_counter, g_row[0].u_row.old_counter}),
     .row_lw_write({g_row[1].u_row.lw_write_reg, g_row[0].u_row.lw_write_reg}),
@@ -725,28 +814,28 @@ bind sre_light sre_light_checker #(
     .row_lw_addr({g_row[1].u_row.lw_addr_reg, g_row[0].u_row.lw_addr_reg}),
     .row_lw_word({g_row[1].u_row.lw_word_reg, g_row[0].u_row.lw_word_reg}),
     .ram_wr_en({
-      g_row[1].u_row.g_bank[1].wr_en,
-      g_row[1].u_row.g_bank[0].wr_en,
-      g_row[0].u_row.g_bank[1].wr_en,
-      g_row[0].u_row.g_bank[0].wr_en
+      g_row[1].u_row.g_bank[1].u_ram.wr_en,
+      g_row[1].u_row.g_bank[0].u_ram.wr_en,
+      g_row[0].u_row.g_bank[1].u_ram.wr_en,
+      g_row[0].u_row.g_bank[0].u_ram.wr_en
     }),
     .ram_wr_addr({
-      g_row[1].u_row.g_bank[1].wr_addr,
-      g_row[1].u_row.g_bank[0].wr_addr,
-      g_row[0].u_row.g_bank[1].wr_addr,
-      g_row[0].u_row.g_bank[0].wr_addr
+      g_row[1].u_row.g_bank[1].u_ram.wr_addr,
+      g_row[1].u_row.g_bank[0].u_ram.wr_addr,
+      g_row[0].u_row.g_bank[1].u_ram.wr_addr,
+      g_row[0].u_row.g_bank[0].u_ram.wr_addr
     }),
     .ram_wr_data({
-      g_row[1].u_row.g_bank[1].wr_data,
-      g_row[1].u_row.g_bank[0].wr_data,
-      g_row[0].u_row.g_bank[1].wr_data,
-      g_row[0].u_row.g_bank[0].wr_data
+      g_row[1].u_row.g_bank[1].u_ram.wr_data,
+      g_row[1].u_row.g_bank[0].u_ram.wr_data,
+      g_row[0].u_row.g_bank[1].u_ram.wr_data,
+      g_row[0].u_row.g_bank[0].u_ram.wr_data
     }),
     .ram_rd_data({
-      g_row[1].u_row.ram_rd_data[1],
-      g_row[1].u_row.ram_rd_data[0],
-      g_row[0].u_row.ram_rd_data[1],
-      g_row[0].u_row.ram_rd_data[0]
+      g_row[1].u_row.g_bank[1].u_ram.rd_data,
+      g_row[1].u_row.g_bank[0].u_ram.rd_data,
+      g_row[0].u_row.g_bank[1].u_ram.rd_data,
+      g_row[0].u_row.g_bank[0].u_ram.rd_data
     }),
     .tally_valid(tally_valid_reg),
     .tally_bank(tally_bank_reg),

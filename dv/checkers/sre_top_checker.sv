@@ -423,7 +423,7 @@ module sre_top_checker #(
   // by exactly its increment. Changes are taken as the pipeline makes them,
   // vote+ against the bucket the decision used, counters against the word the
   // add used, and tallies against their value before the add.
-  localparam int ROW_SUM_LAST = 9;
+  localparam int ROW_SUM_LAST = 10;
   localparam longint TALLY_MASK = (64'd1 << 48) - 1;
 
   typedef struct {
@@ -469,16 +469,16 @@ module sre_top_checker #(
     row_hist[4].heavy_change  <= !hw_write ? 0 :
         longint'(hw_vote_plus) - (row_hist[3].old_valid ? row_hist[3].old_vote_plus : 0);
     for (int r = 0; r < 2; r++) begin
-      row_hist[7].base_sum[r]     <= word_sum(la_base_word[64*r+:64], row_hist[6].bytes);
-      row_hist[8].light_change[r] <= !lw_write[r] ? 0 :
-          word_sum(lw_word[64*r+:64], row_hist[7].bytes) - row_hist[7].base_sum[r];
+      row_hist[8].base_sum[r]     <= word_sum(la_base_word[64*r+:64], row_hist[7].bytes);
+      row_hist[9].light_change[r] <= !lw_write[r] ? 0 :
+          word_sum(lw_word[64*r+:64], row_hist[8].bytes) - row_hist[8].base_sum[r];
     end
-    row_hist[9].lost_before[0]  <= tally_clear[row_hist[8].bank] ? 48'd0 :
-        light_lost0[48*row_hist[8].bank+:48];
-    row_hist[9].lost_before[1]  <= tally_clear[row_hist[8].bank] ? 48'd0 :
-        light_lost1[48*row_hist[8].bank+:48];
-    row_hist[9].rounding_before <= tally_clear[row_hist[8].bank] ? 48'd0 :
-        light_rounding[48*row_hist[8].bank+:48];
+    row_hist[10].lost_before[0]  <= tally_clear[row_hist[9].bank] ? 48'd0 :
+        light_lost0[48*row_hist[9].bank+:48];
+    row_hist[10].lost_before[1]  <= tally_clear[row_hist[9].bank] ? 48'd0 :
+        light_lost1[48*row_hist[9].bank+:48];
+    row_hist[10].rounding_before <= tally_clear[row_hist[9].bank] ? 48'd0 :
+        light_rounding[48*row_hist[9].bank+:48];
     if (!rst_n) begin
       for (int k = 0; k <= ROW_SUM_LAST; k++) begin
         row_hist[k].valid <= 1'b0;
