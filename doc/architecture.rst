@@ -39,9 +39,20 @@ head entry and one spill entry, so it also serves as the record skid buffer.
 
 The shared pieces are sre_ram_1r1w, sre_fifo, sre_fifo_ram, sre_skid_buffer
 and the header sre_defs.vh. Every array above 4,096 bits is an sre_ram_1r1w,
-which tiles the fakeregfile_128x64 macro and has a read latency of two cycles.
-sre_fifo_ram is a first-word-fall-through FIFO over one, and holds the 16
-beats of 512 bits that each export stream buffers (eight tiles a stream).
+which tiles the fakeregfile_128x64 macro and builds smaller arrays from flops.
+By default the wrapper drives the tile pins from its inputs and has a read
+latency of two cycles (SRE_RAM_RD_LATENCY). With REGISTERED_INPUTS set, the
+read address, write address, write data and the per-row read and write
+enables reach the tile pins straight from flops, with the row decode ahead of
+them, and the read latency is three cycles (SRE_RAM_RD_LATENCY_REGISTERED).
+The flop form registers its inputs the same way, so the latency does not
+depend on the size. The light rows use the registered inputs, and every other
+RAM uses the default. In both forms a write presented in cycle ``t`` is seen
+by a read presented in ``t + 1`` or later, and a read and a write of one
+address presented in the same cycle return undefined data, which the caller
+forwards around. sre_fifo_ram is a first-word-fall-through FIFO over one, and
+holds the 16 beats of 512 bits that each export stream buffers (eight tiles a
+stream).
 
 2. Pipeline
 ===========
@@ -60,20 +71,23 @@ HM     heavy        Macro output, tile mux register
 HF     heavy        Window forwarding, key compares and tests
 HD     heavy        Decision
 HW     heavy        Bucket write, light operation register
-LR     light        Read address to both rows
-LM     light        Macro output, tile mux register
+LR     light        Read address and row decode into the tile input registers
+LT     light        Tile read
+LM     light        Macro output, tile mux register, window compares
 LA     light        Window forwarding, saturating add, lost units, minimum
-LW     light        Word write, query result register
+LW     light        Word write into the tile input registers, query result
+                    register
 QE     query        Estimate, response FIFO write
 =====  ===========  =========================================================
 
 An operation that leaves the ingress in cycle ``t`` (op outputs valid in
 ``t``) has its indices valid in ``t + 1``, its light operation valid in
-``t + 6`` and its query result valid in ``t + 10``. The unit latencies are
-named in sre_defs.vh (SRE_HEAVY_LATENCY, SRE_LIGHT_LATENCY). Operations of a
-bank drain within SRE_DRAIN_CYCLES of the commit that closes it, after which
-no stage, write window or bypass of either unit holds an operation of that
-bank. Window entries age out by cycles, not by later writes.
+``t + 6`` and its query result valid in ``t + 11``. The unit latencies are
+named in sre_defs.vh (SRE_HEAVY_LATENCY and SRE_LIGHT_LATENCY, five cycles
+each). Operations of a bank drain within SRE_DRAIN_CYCLES of the commit that
+closes it, after which no stage, write window or bypass of either unit holds
+an operation of that bank. Window entries age out by cycles, not by later
+writes.
 
 3. Unit Signals
 ===============
@@ -179,11 +193,14 @@ heavy_maint_rd_data    1024   Sub-table ``t`` at ``[256t +: 256]``
 light_maint_rd_data    128    Row ``r`` at ``[64r +: 64]``
 =====================  =====  =================================================
 
-Read data is valid exactly SRE_MAINT_RD_LATENCY cycles after the read enable.
-Both units register maintenance writes once like the reads, so a write reaches
-the RAM one cycle after its enable. A read and a write of the same word issued
-in the same cycle return undefined data, so the export clears a word at least
-one cycle after its read. The pipeline never addresses a bank while the
+Read data is valid exactly SRE_MAINT_RD_LATENCY cycles (three) after the read
+enable, and a write reaches the RAM one cycle after its enable, in both units.
+The heavy unit registers the maintenance requests once ahead of its RAM ports.
+The light unit passes them through its port multiplexers to the input
+registers of its RAMs, which take the place of that register, and delays the
+bank select of the read data to match. A read and a write of the same word
+issued in the same cycle return undefined data, so the export clears a word at
+least one cycle after its read. The pipeline never addresses a bank while the
 maintenance channel owns it.
 
 3.5 Export Hand-over
@@ -249,3 +266,55 @@ sees is carried out in ``c - 2`` and lands at the end of ``c - 1``. Writes due i
 ``c - 1`` and ``c`` are held by ``config_hold`` and carried out from ``c + 1`` on,
 so no write is on the port in the load cycle and the first one after it lands
 at the end of ``c + 2``.
+
+4. Light Unit
+=============
+
+Each light row is an sre_light_row with one RAM per bank, 8,192 words of 64
+bits over 64 tile rows at the default size. At that size the port
+multiplexers, the row decode and the fan-out to 64 tile rows leave too little
+of the cycle for the wires, so both RAMs of a row use the registered inputs
+of the wrapper. The multiplexers ahead of the registers give each port to
+the maintenance channel or to the pipeline, with the read port taken at LR and
+the write port at LW.
+
+4.1 Forwarding Window
+---------------------
+
+A word leaving LW in cycle ``c`` is written into the tile at the end of
+``c + 1``, and an operation at LR in cycle ``s`` reads the tile in ``s + 1``.
+An operation B at LR in ``s`` therefore finds the word of an earlier
+operation A at LR in ``t`` in the RAM only when ``s`` is at least ``t + 5``,
+and takes it from the window at the distances ``d = s - t`` from 1 to 4. The
+stage that A holds while B is at LM, and the word that B takes, are listed in
+the following table for each distance.
+
+=========  ==========  ====================================================
+Distance   Stage of A  Word taken by B
+=========  ==========  ====================================================
+1          LA          New word of A at LW, taken at the LA of B (near hit)
+2          LW          LW entry, selected at LM and registered into LA
+3          W2          W2 entry, selected at LM and registered into LA
+4          W3          W3 entry, selected at LM and registered into LA
+5 or more  Written     RAM data
+=========  ==========  ====================================================
+
+The far entries are searched youngest first (LW, then W2, then W3), and a near
+hit overrides the far word. Each entry compares the bank and the word address
+of the write it holds. The W3 entry is the one that meets the tile read of B
+on the same clock edge, where the RAM returns undefined data. LA sees a
+three-way word mux (near word, far word and RAM data) ahead of the saturating
+add, so the loop through LA does not grow with the window.
+
+4.2 Side Band and Drain
+-----------------------
+
+sre_light carries the query, tag, found, flag, vote_plus, units, rounding,
+bank and count mode of each operation in registers beside the rows through
+every stage from LR to LW, LT included. The query result leaves LW
+registered, valid SRE_LIGHT_LATENCY cycles after the light operation, and the
+tallies add the lost and rounding units of a record one cycle after its LW.
+
+For a commit in cycle ``c`` the last operation of the closed bank is at LW in
+``c + 10``, its words reach the tiles at the end of ``c + 11``, and it leaves
+W3 at the end of ``c + 12``, well within SRE_DRAIN_CYCLES (16).
