@@ -29,6 +29,7 @@ package sre_tb_pkg;
   `include "sre_tb_tests_gaps.svh"
   `include "sre_tb_tests_soak.svh"
   `include "sre_tb_tests_matrix.svh"
+  `include "sre_tb_tests_window.svh"
 
 endpackage
 

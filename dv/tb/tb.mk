@@ -36,6 +36,7 @@ include dv/tb/tests_ring.mk
 include dv/tb/tests_gaps.mk
 include dv/tb/tests_soak.mk
 include dv/tb/tests_matrix.mk
+include dv/tb/tests_window.mk
 
 # The reduced-size tests set TB_SMALL_PARAMS, the parameter overrides of
 # tb_top, and TB_SMALL_TESTS, which run on a second binary built with them.

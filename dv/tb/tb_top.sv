@@ -184,6 +184,7 @@ module tb_top #(
     sre_tb_tests_gaps     gaps;
     sre_tb_tests_soak     soak;
     sre_tb_tests_matrix   matrix;
+    sre_tb_tests_window   window;
 
     ctl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "+TEST=<name> is required");
@@ -206,7 +207,9 @@ module tb_top #(
     gaps     = new(env, seed);
     soak     = new(env, seed);
     matrix   = new(env, seed);
-    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring, gaps, soak, matrix};
+    window   = new(env, seed);
+    groups   = '{tests, hazard, epochs, exports, accuracy, axil, audit, ring, gaps, soak, matrix,
+                 window};
     tests    = null;
     body = small_body(name);
     if (body != name && env.default_size())
