@@ -305,19 +305,30 @@ wrongly. The findings are listed in the following table.
      - ``make size-check`` runs Verilator, slang and the synthesis front end
        on five unsupported sizes and one supported size of each unit.
    * - RR-4
-     - The tile address and enable pins of the heavy and light RAMs are
-       driven through the maintenance mux and the tile-row decode with no
+     - The tile address, data and enable pins of the heavy and light RAMs
+       are driven through the maintenance mux and the tile-row decode with no
        register at the tile boundary, and a 36-input OR of the light units
-       feeds the light read enables. These paths have 0.228 ns and 0.234 ns
-       of slack at full size before placement.
+       feeds the light read enables. At full size a heavy RAM spans 16 tile
+       rows and a light RAM 64. Before placement the heavy path has 0.222 ns
+       of slack and the light path 0.234 ns.
      - Moderate
-     - Not changed. Registering the tile inputs would add a cycle to the
-       read and one entry to each write window.
-     - The layouts of sre_heavy and sre_light at a reduced size time both
-       paths with wires, with one tile row to a RAM. A layout of sre_light
-       alone at full size (65,536 counters, 256 tiles) was tried twice and
-       did not reach detailed routing, so the paths are not timed with wires
-       at the size where they matter (known issues).
+     - The light RAMs take the registered inputs of the RAM wrapper. Their
+       read and write addresses, write data and per-row enables reach the
+       tile pins straight from flops, with the row decode and the OR of the
+       light units ahead of them. The light latency grows by one cycle to
+       five, and the light window gains a third far entry (W3). The heavy
+       RAMs are not changed.
+     - Light forwarding at distances 1 to 4 by light_prove and by the light
+       checker in every top-level test, with each window entry covered in
+       both count modes (``c_base_w3_packets`` and ``c_base_w3_bytes`` among
+       them) and distances 1 to 8 driven by the top-level test light_window.
+       Mutant M65 removes the W3 entry. In ``make synth`` no path of the
+       light unit has less than 1.829 ns of slack. The heavy path is timed
+       with wires only at the reduced layout size, with one tile row to a
+       RAM. A layout of sre_light alone at full size (65,536 counters, 256
+       tiles) was tried twice with the tile pins unregistered and did not
+       reach detailed routing, so neither path is timed with wires at the
+       size where it matters (known issues).
    * - RR-5
      - ``m_axi_wlast`` is unknown after reset in the netlist, because it
        comes from a data flop that is not reset.

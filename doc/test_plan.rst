@@ -42,8 +42,11 @@ model-selftest          Reference model against cases worked by hand from the
 common                  FIFO, skid buffer and RAM wrapper against queue and array models,
                         including a tiled RAM shallower than one tile, and a reset in
                         mid-traffic after which rd_data must hold until the next read
-                        result. sre_fifo_ram is checked by its bound checker in the
-                        export and top-level tests
+                        result. The wrapper with registered inputs runs at 16x32,
+                        128x64, 512x64, 512x100, 8192x64 and 32x256, each with reads
+                        after writes at distance one and two, a same-address collision
+                        and every tile row read. sre_fifo_ram is checked by its bound
+                        checker in the export and top-level tests
 ingress                 Merge order, query spacing and credits, key formats, record rate
 epoch                   Epoch manager, CSR block and the hash unit's matrix port against
                         a cycle-exact reference of every AXI4-Lite ready and response
@@ -89,6 +92,10 @@ hazards                         Same key 1 to 6 records apart, evicted key back 
                                 later, queries right behind, both count modes, λ 2 and 32
 one_bucket                      Every record on one bucket set at λ 2, record accepted every cycle
 light_saturation                Light counters saturated in both count modes, lost tallies
+light_window                    Light updates of one word 1 to 8 cycles apart (same key, two keys
+                                sharing a word, a counter crossing its maximum), idle cycles and
+                                other records between, queries 0 to 8 cycles after a record, both
+                                count modes. Fails unless every distance occurred in each case
 vplus_saturation_bytes          Byte-mode vote+ overflow at 2^36 bytes with about 1.05 million
                                 maximum-length records
 vplus_saturation_packets        Packet-mode vote+ overflow from a bucket at 2^36 - 4 written into
@@ -277,7 +284,8 @@ c_reset_export                Reset with a burst's data partly written          
 
 The bound checkers carry more cover properties, which guard their
 assertions (an eviction under the sum check, a forwarded operand, a full
-FIFO). ``make coverage`` fails when any of them was never hit by the tests of
+FIFO). The light checker covers a base word taken from the near entry, LW,
+W2, W3 and the RAM in each count mode (``c_base_<source>_<mode>``). ``make coverage`` fails when any of them was never hit by the tests of
 ``make test``, unless ``dv/coverage_waivers.txt`` waives it with a reason. One
 is waived: the full-buffer cover of sre_fifo_ram, whose only users, the export
 streams, reserve room before each read.
@@ -431,7 +439,7 @@ a tag that no other query carries, and a third free tag is counted over all
 queries. A response must belong to a held query, each tracked query leaves
 exactly after every query accepted before it, the second never before the
 first, at most four queries are held, a stalled response holds, and the
-oldest held query has its response valid from 14 cycles after its handshake.
+oldest held query has its response valid from 15 cycles after its handshake.
 order_prove proves this without bound by k-induction at two-bit tags, with
 lemmas that tie the ingress credits and the response FIFO to the held count.
 order checks the same at full tag width to depth 40, with the whole stalled
@@ -505,10 +513,10 @@ The proofs leave the following out.
   light operation. It is proved by heavy_prove on its pool of four keys, and
   the composed statement with the heavy half asserted is checked from reset
   with arbitrary RAM contents only by inv_row_sum_bmc of ``make formal-deep``,
-  to depth 20, which took 1,306 seconds on its own. There the heavy half is
+  to depth 20, which took 1,108 seconds on its own. There the heavy half is
   checked for the operations of the first 14 cycles, three read-to-write
   windows of the heavy part, and the composed statement for those of the
-  first 9.
+  first 8.
 - The row sum over a whole bank is never formed by a solver. It follows from
   the per-operation statements by the argument of section 4.2.
 - inv_row_sum ties the tally clears low and keeps the maintenance port idle.
@@ -523,8 +531,8 @@ The proofs leave the following out.
 - The heavy maintenance port (clear and read-back) is checked formally only
   from reset, by core_reinstall and the deep core tasks (section 4.6). The light proof covers the light
   maintenance port, with at least six cycles from an operation to a
-  maintenance access of its bank and four back. The design needs about three
-  and two, and the system gives the 16-cycle drain.
+  maintenance access of its bank and four back. The design needs five and
+  one, and the system gives the 16-cycle drain.
 - The heavy and light proofs reset only in the first cycle.
 - The order harness gives every record the same key with zero matrices, so
   every record hits one bucket set. Export stays disabled, the only AXI4-Lite
