@@ -99,6 +99,15 @@ export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.60
 
 # -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to 20 ps of slack after CTS and after global routing,
+# because the detailed routes that follow are never repaired. A flop that
+# drives a tile pin with no gate between sits against a 50 ps library hold
+# time, and the detailed routes of sre_light took 7 ps from such a path.
+export HOLD_SLACK_MARGIN    = 20
+
+# -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
 export CORNER               = WC
