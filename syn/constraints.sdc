@@ -43,7 +43,7 @@ set unit_latencies {
   sre_ingress   70  "clock tree run at the layout sizes, CTS repair skipped"
   sre_query     72  "clock tree run at the layout sizes, CTS repair skipped"
   sre_epoch     73  "clock tree run at the layout sizes, CTS repair skipped"
-  sre_light    127  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_light    138  "clock tree run at the layout sizes, CTS repair skipped"
   sre_heavy    219  "clock tree run at the layout sizes, CTS repair skipped"
   sre_export   265  "clock tree run at the layout sizes, CTS repair skipped"
   sre_hash     231  "clock tree run at the layout sizes, CTS repair skipped"
