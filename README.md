@@ -46,6 +46,7 @@ not built yet.
   forwarding so the pipeline never stalls.
 - Light part of two rows of 65,536 8-bit counters per bank, fused into 16-bit
   counters of 64-byte units in byte mode, with lost-unit and rounding tallies.
+  Its RAM tiles take address, data and enables from registers.
 - Queries answered in order with the records, at most one in 16 cycles, with
   four response credits taken at the handshake.
 - Two banks swapped by a timer or by command, armed shadow configuration with
@@ -155,11 +156,11 @@ multiply driven net. `make formal` runs the SymbiYosys proofs of the sketch.
 `make mutants-ci` applies each mutant of `dv/mutants/mutants.tsv` to a copy of
 the tree and runs its test there. `.ci/run` installs what it needs, runs lint,
 elab, test, coverage, formal and the mutants, and prints the time of each
-stage. On a clean clone with an empty HOME it took 2,240 s with both
-blocks: lint 23 s, elab 13 s, test 870 s, coverage 2 s and the mutants
-1,332 s (60 mutants and the equivalence proof of M56), with the formal tasks
-(578 s) running beside the mutants. Two unit layouts shared the machine
-during that run. `make synth`, `make synth-tcpm`,
+stage. On a clean clone with an empty HOME, held to six of the machine's
+eight cores, it took 2,037 s with both blocks: lint 32 s, elab 17 s, test
+974 s, coverage 1 s and the mutants 1,013 s (62 mutants and the equivalence
+proof of M56), with the formal tasks (392 s) running beside the mutants.
+Unit layouts shared the machine during that run. `make synth`, `make synth-tcpm`,
 `make pnr`, `make pnr-insertion`, `make size-check`, `make gate-x` and
 `make gate-test` run outside CI.
 
@@ -202,8 +203,8 @@ estimate against 3%. The zero counts alone miss the target on all three
 traces, which is listed in the known issues. `make accuracy` runs all three,
 and `make test` runs them too.
 
-`make coverage` reported 100% of the sketch RTL's line points (268 of 268)
-and of its branch points (492 of 492), against a threshold of 90% each, all
+`make coverage` reported 100% of the sketch RTL's line points (270 of 270)
+and of its branch points (496 of 496), against a threshold of 90% each, all
 21 cover points of the sketch's test plan and every cover property of the
 bound checkers hit. Three line points of the sketch are waived with their
 reasons in `dv/coverage_waivers.txt` (the unreachable default arm of the
@@ -213,10 +214,12 @@ statements and none on continuous assignments, so these figures are coarse.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 one-line faults drawn by
 `scripts/draw_mutants.py` (15 in control logic, 15 in datapath logic, across
-all eight units). These are deliberate test bugs, each applied to a copy of
-the tree and run against the test named in its row. `make mutants-ci`
-killed all 30 on this release. Twenty-one of them sit on lines that moved
-since the draw, and the script finds each by its text.
+all eight units), and two more written by hand for the light logic of this
+release: M65 drops the W3 entry of the light window and M66 sends a
+maintenance read to the wrong bank's RAM. These are deliberate test bugs,
+each applied to a copy of the tree and run against the test named in its
+row. `make mutants-ci` killed all 32 on this release. Every row names the
+line on which its text now stands.
 
 ### Formal proofs
 
@@ -243,9 +246,8 @@ assumes their formulas, which five combinational tasks prove on the fetch
 logic, so it holds only together with them. The heavy maintenance port is
 idle in the new proofs, so the bounded task core_reinstall, which clears both
 banks from reset and then compares every table word with the reference,
-stays in the set. All 17 passed in 649 s at `FORMAL_JOBS=4` on a machine
-shared with layout runs, heavy_prove being the longest, and in 578 s beside
-the mutants in the CI run above. Each property
+stays in the set. All 17 passed in 392 s at `FORMAL_JOBS=6` beside the
+mutants in the CI run above, heavy_prove being the longest. Each property
 also runs as concurrent assertions in the heavy, light and top checkers in
 every simulation. The test plan lists every task and what it leaves out.
 `make formal-deep` runs the older bounded core tasks and a bounded check of
@@ -258,8 +260,8 @@ OpenROAD flow's ASAP7 synthesis, hierarchy kept, the fakeregfile_128x64
 tiles as black boxes) and times it with OpenSTA at the slow corner against a
 2.604 ns clock (384 MHz). Before placement the clock is ideal, wires have no
 delay and rst_n is cut, because the reset tree is not buffered yet. The
-target fails on any failing setup path. The design has 276,852 standard
-cells (37,818 um2, 38,937 flops) and 792 macros (217,949 um2). The worst
+target fails on any failing setup path. The design has 278,872 standard
+cells (38,359 um2, 40,065 flops) and 792 macros (217,949 um2). The worst
 setup slack is +0.222 ns, and no path exceeds the clock. The worst path of
 each unit is listed in the following table.
 
@@ -269,31 +271,33 @@ each unit is listed in the following table.
 | Hash | 0.601 | 1.982 | CSR read index through the 304:1 word mux to the read-back register |
 | Heavy, RAM ports | 2.332 | 0.222 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
 | Heavy, HF stage | 1.452 | 1.131 | window hit select, word mux and charge subtract |
-| Heavy, HW stage | 0.655 | 1.930 | write table select to the bucket word register |
-| Light | 2.320 | 0.234 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
-| Query | 0.781 | 1.799 | m_axis_rsp_tready to the response FIFO |
+| Heavy, HW stage | 0.636 | 1.948 | write table select to the bucket word register |
+| Light | 0.756 | 1.829 | LA near-hit select to the window word register |
+| Query | 0.781 | 1.798 | m_axis_rsp_tready to the response FIFO |
 | Epoch manager | 0.711 | 1.874 | bank stamp of the ingress to the bank record total |
-| Export DMA | 0.837 | 1.744 | light maintenance bank to the zero count of the sweep |
+| Export DMA | 0.837 | 1.744 | light maintenance read bank to the zero count of the sweep |
 | CSR block | 0.684 | 1.901 | s_axil_wvalid to the write data register |
 | Heavy tile mux | 0.355 | 2.240 | macro output through the 16:1 mux |
 | Light tile mux | 0.453 | 2.142 | macro output through the 64:1 mux |
 | Outputs | 0.374 | 1.710 | response FIFO to m_axis_rsp_tdata |
 
-The two paths with the least slack are single gates that drive the address
-pins of a column of tiles with no buffering, which placement adds. The
-longest path of real logic is the HF stage at 1.45 ns. Per unit, the hash
-unit takes 126,247 cells with both copies of the matrices (19,456 flops),
-and the export 44,524 cells with its beat buffers in 24 tiles.
+The path with the least slack is a single gate that drives the address
+pins of a column of heavy tiles with no buffering, which placement adds. The
+light tiles take their pins from registers, so no path of the light unit has
+less than 1.829 ns of slack. The longest path of real logic is the HF stage
+at 1.45 ns. Per unit, the hash unit takes 126,247 cells with both copies of
+the matrices (19,456 flops), the light unit 25,744 cells, and the export
+44,602 cells with its beat buffers in 24 tiles.
 
-The synthesis run took about 40 minutes and is not part of CI. It took the
-RTL of commit a4a071d, which is the RTL of this release, as did the
-gate-level runs below.
+The synthesis run took 9 minutes with three threads and is not part of CI.
+It took the RTL of commit 11dc6d1, which is the RTL of this release, as did
+the gate-level runs below.
 
 ### Layout
 
 `make pnr` lays the block out unit by unit with the stock OpenROAD flow on
 ASAP7, from `syn/config.mk` and `syn/constraints.sdc`, at two sub-tables of
-128 buckets and 1,024 light counters. The whole block is 140,193 cells even
+128 buckets and 1,024 light counters. The whole block is 141,881 cells even
 at these sizes, far past the roughly 50,000 cells that one routing run can
 hold in the 24 GiB of a build machine, so no run takes sre_top. The tiles are
 placed as macros. A unit passes when every net is routed, the detailed router
@@ -321,7 +325,7 @@ insertion delays are listed in the following table (ps).
 | sre_query | 134.1 / 137.1 / 155.9 | 72.4 / 75.3 / 85.5 | 72 |
 | sre_epoch | 133.7 / 136.5 / 150.9 | 73.7 / 75.8 / 84.8 | 73 |
 | sre_csr | 137.0 / 140.4 / 159.8 | 82.7 / 86.7 / 99.5 | 82 |
-| sre_light | 209.8 / 219.2 / 246.0 | 127.2 / 137.7 / 158.8 | 127 |
+| sre_light | 221.5 / 236.1 / 266.9 | 138.2 / 149.8 / 173.5 | 138 |
 | sre_heavy | 330.5 / 343.2 / 391.5 | 219.1 / 231.1 / 270.1 | 219 |
 | sre_hash | 348.4 / 360.1 / 391.9 | 231.0 / 241.3 / 264.5 | 231 |
 | sre_export | 386.0 / 414.4 / 469.4 | 265.3 / 290.2 / 337.0 | 265 |
@@ -339,22 +343,33 @@ with the commit that the run took.
 | sre_epoch | ef9bd76 | 3,654 | 0 | 38.6 x 38.6 | 1.341 / 1.504 | 0.098 / 0.049 | 0 | | pass |
 | sre_csr | a4a071d | 6,273 | 0 | 50.6 x 50.6 | 1.114 / 1.362 | 0.096 / 0.048 | 0 | 1.345 / 1.435 | pass |
 | sre_export | ef9bd76 | 37,044 | 16 | 157.4 x 157.4 | 1.046 / 1.501 | 0.044 / 0.020 | 0 | | pass |
-| sre_light | ef9bd76 | 11,737 | 4 | 85.6 x 85.6 | 1.170 / 1.602 | 0.046 / 0.001 | 0 | | pass |
-| sre_heavy | ef9bd76 | | 16 | | | | | | detailed routing not finished |
-| sre_hash | | 56,751 after synthesis | 0 | | | | | | not run |
+| sre_light | f293398 | 13,510 | 4 | 89.2 x 89.2 | 1.070 / 1.557 | 0.055 / 0.016 | 0 | | pass |
+| sre_heavy | 2f05eca | 23,252 | 16 | 141.1 x 141.1 | 0.762 / 1.737 | 0.042 / 0.005 | 0 | | pass |
+| sre_hash | 2f05eca | 56,751 after synthesis | 0 | | | | | | detailed routing not finished |
 
-The units of commit ef9bd76 have the RTL of this release. Between that commit
-and a4a071d only the hash unit, the CSR block and sre_top changed, with the
-matrices moved into the hash unit. With both copies of the matrices the hash
-unit is 56,751 cells after synthesis at the layout sizes (8,948 flops), near
-the memory limit of one routing run, and its layout was not run. sre_heavy
-had not finished detailed routing at this release. The known issues list
-both.
+The RTL of every unit is that of this release. After ef9bd76 the matrices
+moved into the hash unit (a4a071d), and after 2f05eca the RAM wrapper gained
+its registered inputs, which only the light rows use (11dc6d1). With the
+option off the wrapper builds the same logic as before. The layout of
+sre_light with registered tile pins first failed hold at BC by 7 ps on a
+flop that drives a tile address pin, because the detailed routes after the
+last hold repair took more than the repair had left. The flow now repairs
+hold to 20 ps of slack (f293398), and the second run passed. That run used
+the earlier port clock latency of the light unit (127 ps). With the
+registered tile pins a clock tree run gives 138 ps, which the SDC now
+holds (04e0fac). The 11 ps move the port timing of the light unit by that
+amount, against 1.070 ns of setup slack on its worst input path and
+0.104 ns of hold slack on its worst output path at BC in the run above.
+
+sre_hash, with both copies of the matrices, is 56,751 cells after synthesis
+at the layout sizes (8,948 flops), near the memory limit of one routing
+run. Its layout (2f05eca) was still in detailed routing at this release.
+The known issues list it.
 
 ### Gate level
 
 `make gate-x` synthesizes sre_top at the layout sizes with the flow
-(140,193 cells with 36 tiles), starts the netlist from X in Icarus, and
+(141,881 cells with 36 tiles), starts the netlist from X in Icarus, and
 checks that every valid, ready, response and interrupt output (15 outputs)
 is known in the last reset cycle and the 4,000 cycles after it. It passed.
 `make gate-test` runs the top-level test `small_smoke` on the same netlist in
@@ -412,8 +427,7 @@ on one did not build, its replacement on the other did not build either, and
 both left the table for `dv/mutants/dropped.tsv`. The third draw came from
 the ingress. A later change of the tracker's write port removed the line of
 M49, which left the table the same way for M64, drawn on the same unit. `make
-mutants-ci` killed 29 of the 30, nine of them on lines that moved since the
-draw. The survivor, M56, moves
+mutants-ci` killed 29 of the 30. The survivor, M56, moves
 the reset value of the stage enables of the event unit's delay line. `make
 mutant-equiv` proves it equivalent at every output of the event unit with a
 SymbiYosys miter by k-induction, under the assumption that every result
@@ -454,32 +468,35 @@ Formal proofs and layout of the monitor are not done yet.
 Each item below is a gap, a missed target or a weakness of the design as it
 stands, with its reason.
 
-- The sketch's layout is incomplete. sre_heavy had not finished detailed
-  routing with the current port budget at this release, so it has no passing
-  layout with it. With the budget of release 1.0 it passed (0.719 / 1.366 ns
-  setup and 0.050 / 0.021 ns hold slack). sre_hash, which now holds both
-  copies of the matrices, was not laid out, because at 56,751 cells after
-  synthesis at the layout sizes a routing run needs most of the machine's
-  memory for several hours. No whole-block run is possible, because sre_top
-  is 140,193 cells at the layout sizes.
+- The sketch's layout is incomplete. sre_hash, which now holds both copies
+  of the matrices, has no finished layout. At 56,751 cells after synthesis
+  at the layout sizes its routing run needs most of the machine's memory for
+  several hours, and the run of this release was still in detailed routing
+  when the release was cut. Seven of the eight units pass. No whole-block
+  run is possible, because sre_top is 141,881 cells at the layout sizes.
+- The light layout with the 138 ps port clock latency now in the SDC has not
+  finished. The passing run used 127 ps, measured before the tile pins were
+  registered.
 - Cardinality from the exported zero counts alone misses the 3% target on
   all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
   counting plus the unflagged heavy entries, which is within 0.8%.
-- The tile address and enable pins of the heavy and light RAMs are driven
-  through the maintenance mux and the tile-row decode with no register at
-  the tile boundary. These paths have 0.222 ns of slack at full size before
-  placement. They have been timed with wires only at the reduced layout
-  size, where a RAM holds one tile row instead of 16 or 64 (review finding
-  RR-4). A layout of sre_light alone at full size (65,536 counters, 256
-  tiles, 24,050 cells after synthesis) was tried twice with the earlier port
-  budget and did not reach detailed routing. At 40% utilization detailed
-  placement failed (DPL-0036). At 25% utilization with a 4 um macro halo it
-  passed placement and clock tree synthesis and was still working off
-  congestion in global routing when it was stopped. The tile pins were not
-  registered, because no run got far enough to time them.
+- The tile address and enable pins of the heavy RAMs are driven through the
+  maintenance mux and the tile-row decode with no register at the tile
+  boundary, with 0.222 ns of slack at full size before placement. They have
+  been timed with wires only at the reduced layout size, where a RAM holds
+  one tile row instead of 16 (review finding RR-4). The light RAMs, 64 tile
+  rows each at full size, now drive their tile pins from registers, at the
+  cost of one cycle of light latency and one more window entry. A layout of
+  sre_light alone at full size (65,536 counters, 256 tiles, 24,050 cells
+  after synthesis) was tried twice, before the tile pins were registered and
+  with the earlier port budget, and did not reach detailed routing. At 40%
+  utilization detailed placement failed (DPL-0036). At 25% utilization with
+  a 4 um macro halo it passed placement and clock tree synthesis and was
+  still working off congestion in global routing when it was stopped. No
+  full-size layout of the light part has been run since.
 - The composed row sum closes without bound only with the heavy half taken
   as proved by heavy_prove. With the heavy half asserted as well it is a
-  bounded check from reset, to depth 20 (`make formal-deep`, 1,306 s). The
+  bounded check from reset, to depth 20 (`make formal-deep`, 1,108 s). The
   proofs leave out the heavy maintenance port, which only the bounded core
   tasks exercise from reset, a reset in mid-traffic, and every size other
   than 2/4/64.
