@@ -90,7 +90,7 @@
 `define SRE_HEAVY_AREA_BYTES(tables, depth) ((tables) * (depth) * 32)
 `define SRE_LIGHT_AREA_BYTES(counters)      (`SRE_LIGHT_ROWS * (counters))
 
-// supported sizes, as listed in the specification
+// supported sizes
 `define SRE_TABLES_SUPPORTED(tables)        (((tables) == 2) || ((tables) == 4))
 `define SRE_DEPTH_SUPPORTED(depth) \
     (((depth) >= 4) && ((depth) <= 2048) && (((depth) & ((depth) - 1)) == 0))

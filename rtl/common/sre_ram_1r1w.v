@@ -3,12 +3,8 @@
 // =============================================================================
 `include "sre_defs.vh"
 
-// An address presented with rd_en in cycle t returns its word on rd_data in
-// cycle t + SRE_RAM_RD_LATENCY, or t + SRE_RAM_RD_LATENCY_REGISTERED with
-// REGISTERED_INPUTS set, and rd_data holds it until the next read result. A
-// write is seen by reads presented in later cycles. A read and a write to one
-// address in one cycle return undefined data, and the caller must forward
-// around it.
+// A read and a write to one address in one cycle return undefined data, and
+// the caller must forward around it.
 module sre_ram_1r1w #(
     parameter DEPTH             = 128,
     parameter WIDTH             = 64,
@@ -94,7 +90,7 @@ module sre_ram_1r1w #(
       wire [  PAD_WIDTH-1:0] write_mask_padded;
 
       // The decoded request is flopped right at the pins, which are wired
-      // straight to the tile rows with no gate in between, so the fanout to
+      // straight to the tile rows with no gate in between, so the fan-out to
       // every row gets a whole cycle.
       if (REGISTERED_INPUTS != 0) begin : g_pin_regs
         reg                   read_en_reg;

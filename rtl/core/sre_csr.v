@@ -134,7 +134,7 @@ module sre_csr #(
   // Size check
   // ---------------------------------------------------------------------------
   // An unsupported size instantiates a module that does not exist, so that
-  // elaboration stops in every tool.
+  // simulation, lint and synthesis all stop at elaboration.
   localparam SIZE_SUPPORTED = `SRE_SIZES_SUPPORTED(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
 
   generate
@@ -423,11 +423,11 @@ module sre_csr #(
   // ---------------------------------------------------------------------------
   // Matrix port
   // ---------------------------------------------------------------------------
-  // The matrices are held in the hash unit, and a matrix write reaches it one
-  // cycle after it is carried out here. The hold-off still brackets the load
-  // at the end of the commit cycle: a write carried out two cycles before the
-  // commit lands at the end of the decide cycle, and the next one that may be
-  // carried out lands after the commit cycle.
+  // A matrix write reaches the hash unit one cycle after it is carried out
+  // here. A write carried out two cycles before the commit lands at the end
+  // of the decide cycle, and the next one that may be carried out lands after
+  // the commit cycle, so the hold-off brackets the load at the end of the
+  // commit cycle.
   //
   // The read index is taken from the address at its handshake, so the hash
   // unit reads the word in the cycle the read is carried out.

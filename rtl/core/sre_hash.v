@@ -57,7 +57,7 @@ module sre_hash #(
   // Size check
   // ---------------------------------------------------------------------------
   // An unsupported size instantiates a module that does not exist, so that
-  // elaboration stops in every tool.
+  // simulation, lint and synthesis all stop at elaboration.
   localparam SIZE_SUPPORTED = `SRE_SIZES_SUPPORTED(HEAVY_TABLES, HEAVY_DEPTH, LIGHT_COUNTERS);
 
   generate
@@ -122,8 +122,7 @@ module sre_hash #(
   // ---------------------------------------------------------------------------
   // A load takes effect at the end of the matrix_load cycle, so the operation
   // presented in that cycle, stamped before the commit, still sees the old
-  // columns. Each index bit is a 128-input AND-XOR parity, and the reduction
-  // XOR maps to a balanced tree of seven XOR2 levels.
+  // columns.
   genvar column;
   generate
     for (column = 0; column < COLUMNS; column = column + 1) begin : g_column

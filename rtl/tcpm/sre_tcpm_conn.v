@@ -56,7 +56,7 @@ module sre_tcpm_conn #(
   // Size check
   // ---------------------------------------------------------------------------
   // An unsupported size instantiates a module that does not exist, so that
-  // elaboration stops in every tool.
+  // simulation, lint and synthesis all stop at elaboration.
   localparam SIZE_SUPPORTED = (CONN_ENTRIES == (1 << INDEX_W)) &&
       (INDEX_W >= `SRE_TCPM_SIZE_LOG2_MIN) && (INDEX_W <= `SRE_TCPM_SIZE_LOG2_MAX);
 

@@ -61,7 +61,7 @@ module sre_tcpm_track #(
   // Size check
   // ---------------------------------------------------------------------------
   // An unsupported size instantiates a module that does not exist, so that
-  // every tool stops at elaboration.
+  // simulation, lint and synthesis all stop at elaboration.
   generate
     if (!SLOTS_SUPPORTED) begin : g_unsupported_size
       sre_tcpm_track_slots_unsupported u_unsupported_size ();
