@@ -62,13 +62,14 @@ module sre_formal_light #(
   localparam int AT_RESULT = 5;
   localparam int AT_TALLY = 6;
 
-  // Bank ownership. The maintenance channel takes a bank only after the last
-  // write of its operations has reached the RAM, and operations return to it
-  // only after the last maintenance read has been returned. The design needs
-  // five cycles from an operation to a maintenance request of its bank and
-  // one back, so these leave a margin of one and three cycles.
-  localparam int OP_CLEAR_CYCLES = 6;
-  localparam int MAINT_CLEAR_CYCLES = `SRE_MAINT_RD_LATENCY + 1;
+  // Bank ownership, as the least distance in cycles from a request to the
+  // next request of the same bank. An update at LR in cycle t reaches the
+  // array at the end of t + 5, and a maintenance read samples the array one
+  // cycle after its request, so a maintenance request must wait five cycles.
+  // A clear reaches the array before an operation of the next cycle reads
+  // it, so an operation may follow a maintenance request by one cycle.
+  localparam int OP_CLEAR_CYCLES = 5;
+  localparam int MAINT_CLEAR_CYCLES = 1;
   localparam int AGE_W = 3;
 
   localparam logic [COUNTER_W-1:0] PACKET_MAX = 16'h00FF;
@@ -249,6 +250,8 @@ module sre_formal_light #(
   // ---------------------------------------------------------------------------
   logic [BANKS-1:0][AGE_W-1:0] op_age_reg;
   logic [BANKS-1:0][AGE_W-1:0] maint_age_reg;
+  logic [BANKS-1:0][AGE_W-1:0] op_gap;
+  logic [BANKS-1:0][AGE_W-1:0] maint_gap;
   logic                        maint_bank;
   logic                        maint_all_banks;
   logic                        maint_rd_en;
@@ -270,23 +273,23 @@ module sre_formal_light #(
     assign maint_wr_bank[b] = maint_wr_en && (maint_all_banks || maint_bank == 1'(b));
   end
 
+  // ages count the cycles since the last request and saturate
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
       if (!rst_n) begin
         op_age_reg[b]    <= '1;
         maint_age_reg[b] <= '1;
       end else begin
-        if (op_in.valid && op_in.bank == 1'(b)) begin
-          op_age_reg[b] <= '0;
-        end else if (op_age_reg[b] != '1) begin
-          op_age_reg[b] <= op_age_reg[b] + 1'b1;
-        end
-        if (maint_rd_bank[b] || maint_wr_bank[b]) begin
-          maint_age_reg[b] <= '0;
-        end else if (maint_age_reg[b] != '1) begin
-          maint_age_reg[b] <= maint_age_reg[b] + 1'b1;
-        end
+        op_age_reg[b]    <= (op_gap[b] == '1) ? op_gap[b] : op_gap[b] + 1'b1;
+        maint_age_reg[b] <= (maint_gap[b] == '1) ? maint_gap[b] : maint_gap[b] + 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      op_gap[b]    = (op_in.valid && op_in.bank == 1'(b)) ? '0 : op_age_reg[b];
+      maint_gap[b] = (maint_rd_bank[b] || maint_wr_bank[b]) ? '0 : maint_age_reg[b];
     end
   end
 
@@ -306,11 +309,10 @@ module sre_formal_light #(
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       if (maint_rd_bank[b] || maint_wr_bank[b]) begin
-        assume (op_age_reg[b] >= AGE_W'(OP_CLEAR_CYCLES - 1));
-        assume (!(op_in.valid && op_in.bank == 1'(b)));
+        assume (op_gap[b] >= AGE_W'(OP_CLEAR_CYCLES));
       end
       if (op_in.valid && op_in.bank == 1'(b)) begin
-        assume (maint_age_reg[b] >= AGE_W'(MAINT_CLEAR_CYCLES - 1));
+        assume (maint_gap[b] >= AGE_W'(MAINT_CLEAR_CYCLES));
       end
     end
   end
@@ -917,11 +919,11 @@ module sre_formal_light #(
       for (int b = 0; b < BANKS; b++) begin
         for (int s = 1; s <= STAGES; s++) begin
           if (op_reg[s].valid && op_reg[s].bank == 1'(b)) begin
-            assert (op_age_reg[b] <= AGE_W'(s - 1));
+            assert (op_age_reg[b] <= AGE_W'(s));
           end
         end
         if (mwrite_bank_reg[b]) begin
-          assert (maint_age_reg[b] == '0);
+          assert (maint_age_reg[b] == AGE_W'(1));
         end
       end
     end
@@ -941,6 +943,14 @@ module sre_formal_light #(
         cover (lm_hit[r] && !(op_reg[AT_LA].write && la_hit[r]) && !lw_hit[r] && w2_hit[r]);
         cover (lm_hit[r] && !(op_reg[AT_LA].write && la_hit[r]) && !lw_hit[r] && !w2_hit[r] &&
                w3_hit[r]);
+        // each hand-over of the tracked word at its least distance
+        cover (maint_rd_en && maint_bank == tracked_bank[r] && maint_rd_addr == tracked_addr[r] &&
+               op_reg[OP_CLEAR_CYCLES].write &&
+               hits(op_reg[OP_CLEAR_CYCLES], r, tracked_bank[r], tracked_addr[r]));
+        cover (op_in.write && hits(op_in, r, tracked_bank[r], tracked_addr[r]) &&
+               maint_clear_hit[r]);
+        cover (op_in.write && hits(op_in, r, tracked_bank[r], tracked_addr[r]) &&
+               mread_valid_reg[1] && mread_hit_reg[1][r]);
       end
       cover (settled && tally_op.write && tally_seen.hit[0] && tally_seen.lost[0] != '0 &&
              tally_op.mode == `SRE_COUNT_PACKETS);
