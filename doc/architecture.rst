@@ -50,9 +50,12 @@ depend on the size. The light rows use the registered inputs, and every other
 RAM uses the default. In both forms a write presented in cycle ``t`` is seen
 by a read presented in ``t + 1`` or later, and a read and a write of one
 address presented in the same cycle return undefined data, which the caller
-forwards around. sre_fifo_ram is a first-word-fall-through FIFO over one, and
-holds the 16 beats of 512 bits that each export stream buffers (eight tiles a
-stream).
+forwards around. The read-valid and read-select flops of the wrapper are
+reset. A read presented before a reset can still land at its first clock
+edge, and after that edge ``rd_data`` holds its word until the result of the
+first read presented after the reset. sre_fifo_ram is a
+first-word-fall-through FIFO over one, and holds the 16 beats of 512 bits that
+each export stream buffers (eight tiles a stream).
 
 2. Pipeline
 ===========
@@ -201,7 +204,9 @@ registers of its RAMs, which take the place of that register, and delays the
 bank select of the read data to match. A read and a write of the same word
 issued in the same cycle return undefined data, so the export clears a word at
 least one cycle after its read. The pipeline never addresses a bank while the
-maintenance channel owns it.
+maintenance channel owns it. The light unit needs five cycles from an
+operation of a bank at LR to a maintenance access of that bank, and one cycle
+back, and the epoch manager and the export leave at least 12 and 9.
 
 3.5 Export Hand-over
 --------------------
@@ -318,3 +323,22 @@ tallies add the lost and rounding units of a record one cycle after its LW.
 For a commit in cycle ``c`` the last operation of the closed bank is at LW in
 ``c + 10``, its words reach the tiles at the end of ``c + 11``, and it leaves
 W3 at the end of ``c + 12``, well within SRE_DRAIN_CYCLES (16).
+
+5. Unit Port Timing
+===================
+
+The block is laid out unit by unit, and the ports of a unit stand in for its
+neighbours. A neighbouring source or sink sits as deep in the same balanced
+clock tree as the unit's own flops. The port delays of a unit layout are
+therefore referenced to a virtual clock whose source latency equals the clock
+insertion delay measured at the unit's flops. The latency applies to inputs
+and outputs alike, so an output takes the hold requirement that an input
+loses. The delay budget is the same as at the ports of the whole block, which
+face logic of an unknown clock tree and keep a latency of zero.
+
+One SDC serves the WC and BC corners, so each unit has one latency, the
+least insertion delay of its flops at BC. At WC the flops sit deeper than
+that figure, which eases the setup of input paths and the hold of output
+paths there by the difference. The SDC holds the figure of every unit with the
+clock tree run that measured it, and ``make pnr-insertion UNIT=<unit>``
+measures it again.

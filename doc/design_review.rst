@@ -45,10 +45,11 @@ are listed in the following table.
        bytes with it.
      - The top-level scoreboard checks the sum invariant of both rows on every
        epoch exported with its light array, in both count modes. The light
-       checker asserts the rounding carried on every update. In the formal
-       harness, core_evict_bytes checks in CI that every byte-mode record
-       of its fixed shape keeps the row sum with the rounding tally, and that the tables and
-       tallies of the design equal the reference.
+       checker asserts the rounding carried on every update. The formal
+       tasks heavy_prove, light_prove and inv_row_sum of ``make formal``
+       prove the change of the row sum made by every operation in both count
+       modes, rounding included, within the limits given in section 4.7 of
+       the Sunrise-ES Test Plan.
    * - DR-3
      - Timer swaps on while software rewrites the matrices. A commit after
        word 40 starts an epoch with a mix of old and new matrices.
@@ -56,7 +57,8 @@ are listed in the following table.
      - Any shadow write clears an arm bit that software sets last. Only an
        armed commit loads the shadow set and increments the generation, and
        shadow writes are held off around the commit.
-     - Tests ``cfg_rewrite`` and ``cfg_commit_race``.
+     - Tests ``cfg_rewrite``, ``cfg_commit_race`` and
+       ``matrix_commit_race``.
    * - DR-4
      - Data bursts get OKAY but the completion record gets SLVERR. The
        producer index advances and software pairs a stale record with new
@@ -74,10 +76,10 @@ are listed in the following table.
        precomputes its successor's tests for each of its outcomes. The loop is
        selection only.
      - ``make synth`` with the heavy loop reported, test ``one_bucket`` at
-       λ = 2 in both count modes, and the formal tasks core_packet and
-       core_bytes, which check forwarding at distances 1 to 3 for two free
-       operations. The one-bucket formal task of ``make formal-deep`` has not
-       finished a run.
+       λ = 2 in both count modes, and the formal task heavy_prove, which
+       proves by k-induction that the heavy pipeline decides on the word a
+       sequential update would see. The one-bucket formal task of
+       ``make formal-deep`` has not finished a run.
    * - DR-6
      - Byte mode, λ = 32, vote+ = 2^31 + 100. Truncated to 36 bits, λ times
        vote+ is 3,200, so three records evict a flow of 2 GiB.
@@ -172,9 +174,10 @@ specification. The plan was changed as stated.
      - Test ``install_flag``, the directed reinstall case of the heavy unit
        test at every distance, and the reference model self-test ``reinstall``
        with its random runs, which check that no unsaturated flow falls
-       short. The formal tasks core_reinstall
-       and core_reinstall_cover check the ghost count of F through the
-       re-install with free lengths, λ and indices.
+       short. In ``make formal``, inv_estimate proves the estimate bound by
+       k-induction, inv_estimate_cover and heavy_cover reach the reinstall,
+       and core_reinstall compares every table word with the reference
+       through a reinstall after eviction.
 
 4. Review of the Size Parameters and Register Changes
 =====================================================
@@ -202,14 +205,16 @@ are listed in the following table.
      - The hold window is the cycle before the commit and the commit cycle,
        and a held write is carried out in the cycle after the commit. A
        waiting swap holds no write.
-     - Tests ``cfg_commit_race`` and ``axil_commit_holdoff``.
+     - Tests ``cfg_commit_race``, ``axil_commit_holdoff`` and
+       ``matrix_commit_race``.
    * - CR-2
      - A CLOSED read due in the commit cycle, or near the end of the drain,
        can return either epoch's totals at an unstated time.
      - Serious
      - A CLOSED read due in the commit cycle or the 16 cycles after it is
-       carried out 17 cycles after the commit. Every other read answers two
-       cycles after its address handshake.
+       carried out 17 cycles after the commit. Every other read is answered
+       at the fixed time given in section 11 of the Sunrise-ES Interface
+       Specification.
      - Epoch unit test: a CLOSED read in the drain is carried out 17 cycles
        after the commit.
    * - CR-3
@@ -298,12 +303,16 @@ wrongly. The findings are listed in the following table.
        ``LIGHT_COUNTERS`` 512) elaborates, and initialization then clears
        only part of the heavy table.
      - Moderate
-     - Every unit with size parameters and sre_top instantiate a module that
-       does not exist (``<unit>_size_not_supported``) at an unsupported size,
-       so lint, synthesis and simulation stop at elaboration. The top checker
-       also stops a simulation.
-     - ``make size-check`` runs Verilator, slang and the synthesis front end
-       on five unsupported sizes and one supported size of each unit.
+     - sre_top and every unit with size parameters instantiate a module
+       that does not exist (``<unit>_size_not_supported``) at an unsupported
+       size, so lint, synthesis and simulation stop at elaboration. The top
+       checker also stops a simulation.
+     - ``make size-check``, outside CI. It runs Verilator lint, slang and
+       the synthesis front end on sre_top and on each unit with size
+       parameters, at those of five unsupported sizes that the unit's
+       parameters can express and at one supported size. Every unsupported
+       size must fail with a log that names its ``_size_not_supported``
+       module, and the supported size must pass.
    * - RR-4
      - The tile address, data and enable pins of the heavy and light RAMs
        are driven through the maintenance mux and the tile-row decode with no
@@ -312,23 +321,22 @@ wrongly. The findings are listed in the following table.
        rows and a light RAM 64. Before placement the heavy path has 0.222 ns
        of slack and the light path 0.234 ns.
      - Moderate
-     - The light RAMs take the registered inputs of the RAM wrapper. Their
-       read and write addresses, write data and per-row enables reach the
-       tile pins straight from flops, with the row decode and the OR of the
-       light units ahead of them. The light latency grows by one cycle to
-       five, and the light window gains a third far entry (W3). The heavy
-       RAMs are not changed.
-     - Light forwarding at distances 1 to 4 by light_prove and by the light
-       checker in every top-level test, with each window entry covered in
-       both count modes (``c_base_w3_packets`` and ``c_base_w3_bytes`` among
-       them) and distances 1 to 8 driven by the top-level test light_window.
-       Mutant M65 removes the W3 entry. In ``make synth`` no path of the
-       light unit has less than 1.829 ns of slack. The heavy path is timed
-       with wires only at the reduced layout size, with one tile row to a
-       RAM. A layout of sre_light alone at full size (65,536 counters, 256
-       tiles) was tried twice with the tile pins unregistered and did not
-       reach detailed routing, so neither path is timed with wires at the
-       size where it matters (known issues).
+     - Settled for the light RAMs, which take the registered inputs of the
+       RAM wrapper. Their read and write addresses, write data and per-row
+       enables reach the tile pins straight from flops, with the row decode
+       and the OR of the light units ahead of them. The light part gains the
+       LT stage, its latency grows by one cycle to five, and its window
+       gains a third far entry (W3). Open for the heavy RAMs, which are not
+       changed.
+     - Light forwarding by light_prove and by the light checker in every
+       top-level test, with the base word taken from each window entry in
+       both count modes (``c_base_w3_packets`` and ``c_base_w3_bytes``
+       among them), and updates of one word 1 to 8 cycles apart in test
+       ``light_window``. Mutant M65 inverts the bank compare of the W3 entry
+       and runs against ``hazards``. ``make synth`` times the light unit
+       with the registered pins. The heavy tile pins are timed with wires
+       only at the reduced layout size, with one tile row to a RAM, and
+       neither part has a completed layout at full size (known issues).
    * - RR-5
      - ``m_axi_wlast`` is unknown after reset in the netlist, because it
        comes from a data flop that is not reset.
@@ -337,9 +345,12 @@ wrongly. The findings are listed in the following table.
      - ``make gate-x``.
    * - RR-6
      - The read-select and read-valid flops of the RAM wrapper are not
-       reset, so ``rd_data`` is unknown until the first read.
+       reset. A read presented in the first cycle of a reset still lands on
+       ``rd_data`` after the caller has been cleared, and from power-up an
+       unknown read-valid flop can load ``rd_data`` without a read.
      - Minor
-     - Both flops are reset.
+     - Both flops are reset, so ``rd_data`` changes after the first edge of
+       a reset only with the result of a new read.
      - The common unit test resets its RAMs in mid-traffic and checks that
        ``rd_data`` holds from the second reset edge until the next read
        result. ``make gate-x`` checks every control output from X.
@@ -483,3 +494,15 @@ listed in the following table.
        segments whose first copy the monitor held.
      - Top-level tests ``reset_recovery`` (model comparison) and
        ``traffic_reset_recovery`` (ground truth limited as stated).
+
+7. Review of the Matrix Port and the Unit Port Timing
+=====================================================
+
+Two changes to the plan of the sketch were reviewed together with the plan
+of the TCP monitor, from the requirements and the plans alone, by a reviewer
+who had no part in them. The changes hold both copies of the matrices in the
+hash unit behind a 32-bit register port and reference the port delays of
+each unit layout to the clock insertion delay of that unit. The unit port
+budget was recomputed and held, and neither change raised a finding. The LT
+stage and the W3 window entry of the light unit came later, from review
+finding RR-4, and have had no review of their own.

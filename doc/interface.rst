@@ -110,6 +110,9 @@ Parameter           Default  Supported values
                              65,536, and at least 8 times ``HEAVY_DEPTH``
 ==================  =======  ============================================================
 
+Any other combination stops the elaboration of ``sre_top`` in simulation,
+lint and synthesis.
+
 The quantities that follow from the sizes are listed in the following table,
 with ``T`` = ``HEAVY_TABLES``, ``B`` = ``HEAVY_DEPTH`` and ``C`` =
 ``LIGHT_COUNTERS``.

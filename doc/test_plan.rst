@@ -9,13 +9,14 @@ Sunrise-ES Test Plan
 1. Environment
 ==============
 
-The top-level testbench drives sre_top through its ports only. A record source
-and a query source with random gaps, a response sink with random ready, an
-AXI4-Lite driver that takes every address from the C register header, and an
-AXI4 memory with random ready and response delays, a random BID on every
-write response and error injection surround the block. A transaction-level reference model in C, called over DPI-C, gets
-every accepted record and query in acceptance order and every committed swap.
-The scoreboard compares every response and every exported slot and completion
+The top-level testbench drives sre_top through its ports only. A record
+source and a query source with random gaps, a response sink with random
+ready, an AXI4-Lite driver that takes every address from the C register
+header, and an AXI4 memory with random ready and response delays, a random
+BID on every write response and error injection surround the block. A
+transaction-level reference model in C, called over DPI-C, gets every
+accepted record and query in acceptance order and every committed swap. The
+scoreboard compares every response and every exported slot and completion
 record with the model bit for bit, and checks the sum invariant of both rows
 from the exported data on every epoch exported with its light array. A
 separate exact hash map in C gives the ground truth for the accuracy figures.
@@ -206,10 +207,14 @@ both rows on every epoch exported with its light array.
 
 The last three tests run heavy_rules, cfg_rewrite and counters on seeds on
 which their random stimulus once missed a quota. Directed records and steered
-arming now reach every quota by construction. Outside CI the
-random and directed top-level tests ran 355 times on new seeds (24 million
-records, 1.4 million responses and 3,436 exports) with no disagreement with
-the reference model.
+arming now reach every quota by construction.
+
+Outside CI, the random and directed top-level tests ran 355 times on new
+seeds (24 million records, 1.4 million responses and 3,436 exports) with no
+disagreement with the reference model. No make target repeats these runs,
+and a test takes another seed from ``TB_SEED_<name>`` on the make command
+line. Design-review finding RR-3 is covered by ``make size-check``, which
+also runs outside CI.
 
 2.1 Reduced Size
 ----------------
@@ -285,52 +290,60 @@ c_reset_export                Reset with a burst's data partly written          
 The bound checkers carry more cover properties, which guard their
 assertions (an eviction under the sum check, a forwarded operand, a full
 FIFO). The light checker covers a base word taken from the near entry, LW,
-W2, W3 and the RAM in each count mode (``c_base_<source>_<mode>``). ``make coverage`` fails when any of them was never hit by the tests of
-``make test``, unless ``dv/coverage_waivers.txt`` waives it with a reason. One
-is waived: the full-buffer cover of sre_fifo_ram, whose only users, the export
-streams, reserve room before each read.
+W2, W3 and the RAM in each count mode (``c_base_<source>_<mode>``).
+``make coverage`` fails when any of them was never hit by the tests of
+``make test``, unless ``dv/coverage_waivers.txt`` waives it with a reason.
+That file waives no cover property. The full-buffer cover of sre_fifo_ram is
+never reached by the export streams, which reserve room before each read,
+and is hit by the event FIFO of the TCP monitor.
 
 4. Formal Proofs
 ================
 
-``make formal`` runs SymbiYosys on four harnesses in ``dv/formal/``, all at
+``make formal`` runs SymbiYosys on five harnesses in ``dv/formal/``, all at
 2/4/64. The proofs of the heavy part, the light part and their composition
 start from an arbitrary state instead of a reset and a clear. The RAM arrays
 hold arbitrary words, constrained only by what the specification guarantees
 of a reachable table, so saturation, eviction and every λ are reachable in
 the first cycle, and a free operation is issued in every cycle. These tasks
 are proved without bound by k-induction, with lemmas that tie every pipeline
-register to the operation it holds. A failed, undecided or timed-out task
-fails the target.
+register to the operation it holds. The core harness starts from reset and
+a clear, and its one CI task, core_reinstall, is a bounded check. A failed,
+undecided or timed-out task fails the target.
 
 4.1 Harnesses
 -------------
 
 The harnesses are listed in the following table.
 
-==========  =====================  ==========================================================
-Harness     Units                  Stimulus and checks
-==========  =====================  ==========================================================
-heavy       sre_heavy              Free records and queries on a pool of four keys with free
-                                   heavy and light indices, and bank, count mode, λ and
-                                   length free per operation. The candidate set of one key
-                                   in one bank is tracked against a sequential reference of
-                                   section 5.1. Forwarding, writes, light operations, the
-                                   heavy half of the row sum and single ownership
-light       sre_light              Free updates and queries in both banks and count modes,
-                                   units up to their field maximum, with the maintenance
-                                   channel. One tracked word per row RAM against a
-                                   sequential reference. Forwarding, writes, saturation,
-                                   both tallies, the light half of the row sum and the
-                                   query minimum
-inv         sre_heavy, sre_light   Free records and queries with free keys, indices, banks
-                                   and lengths, count mode and λ per bank. The change of the
-                                   row sum made by every operation (section 4.2)
-inv         sre_query              sre_query behind a sequential reference of one tracked
-                                   key. Every response and its estimate bound (section 4.3)
-order       sre_top                Free records, queries, ``m_axis_rsp_tready`` and swap
-                                   commands. Query order (section 4.5)
-==========  =====================  ==========================================================
+=====================  ======================  ==========================================================
+Harness                Units                   Stimulus and checks
+=====================  ======================  ==========================================================
+heavy                  sre_heavy               Free records and queries on a pool of four keys with free
+                                               heavy and light indices, and bank, count mode, λ and
+                                               length free per operation. The candidate set of one key
+                                               in one bank is tracked against a sequential reference of
+                                               section 5.1. Forwarding, writes, light operations, the
+                                               heavy half of the row sum and single ownership
+light                  sre_light               Free updates and queries in both banks and count modes,
+                                               units up to their field maximum, with the maintenance
+                                               channel. One tracked word per row RAM against a
+                                               sequential reference. Forwarding, writes, saturation,
+                                               both tallies, the light half of the row sum and the
+                                               query minimum
+inv, row sum part      sre_heavy, sre_light    Free records and queries with free keys, indices, banks
+                                               and lengths, count mode and λ per bank. The change of the
+                                               row sum made by every operation (section 4.2)
+inv, estimate part     sre_query               sre_query behind a sequential reference of one tracked
+                                               key. Every response and its estimate bound (section 4.3)
+order                  sre_top                 Free records, queries, ``m_axis_rsp_tready`` and swap
+                                               commands. Query order (section 4.5)
+core                   sre_heavy, sre_light,   Reset, a clear of both banks through the maintenance
+                       sre_query               ports, then a few operations of a pool of four keys
+                                               against a sequential reference that applies each
+                                               operation whole. Every light operation, query result and
+                                               table word compared with the reference (section 4.6)
+=====================  ======================  ==========================================================
 
 4.2 Row Sum
 -----------
@@ -449,9 +462,8 @@ beat and epoch numbers that never go back.
 ---------
 
 The CI tasks are listed in the following table. The times are wall-clock
-seconds of the formal stage of one ``.ci/run`` at ``FORMAL_JOBS=6``, beside
-the mutants and with layout runs on the machine. The whole stage took 392
-seconds.
+seconds of the formal stage of one ``.ci/run`` at ``FORMAL_JOBS=6``, with
+the mutants running beside it. The whole stage took 392 seconds.
 
 ==================  ========  ==============  ======  =================================================
 Task                Engine    Mode, depth     Time    Checks
@@ -479,7 +491,8 @@ light_prove         yices     prove, 4        160     Forwarding, writes, satura
                                                       light half of the row sum, query minimum
 light_cover         yices     cover, 12       9       Forwarding from each window entry, lost units in
                                                       both modes and across a clear, rounding, a query
-                                                      at the packet maximum, a maintenance read
+                                                      at the packet maximum, a maintenance read, each
+                                                      bank hand-over at its least distance
 inv_row_sum         yices     prove, 4        46      Glue and the composed row sum of every operation
 order_prove         yices     prove, 20       39      Query order at two-bit tags
 inv_estimate        bitwuzla  prove, 2        8       Estimate bound, response beat and order
@@ -498,12 +511,19 @@ reinstall, a query behind the eviction of its key and the rounded byte-mode
 eviction and charge, with one exception. Their opening clear runs through the
 heavy maintenance port, which heavy_prove keeps idle. core_reinstall, which
 clears both banks and then compares every bucket and light word with the
-reference, therefore stays in ``make formal``. Ten of the eleven earlier CI
-tasks of the core harness (core_packet, core_bytes, core_evict_query,
-core_evict_bytes and their six cover tasks) are replaced and run only in
-``make formal-deep``, with the other core tasks, inv_row_sum_bmc and the
-single-mode heavy proofs prove_packets and prove_bytes, which heavy_prove
-covers.
+reference, therefore stays in ``make formal``. The following tasks run only
+in ``make formal-deep``:
+
+- the core tasks core_packet, core_bytes, core_evict_query,
+  core_evict_bytes, core_cover, core_reinstall_cover, core_packet_cover,
+  core_bytes_cover, core_evict_query_cover and core_evict_bytes_cover,
+  which the proofs above replace,
+- the core tasks core_prefixed, core_packet3, core_mixed,
+  core_packet_tables, core_bytes_tables, core_reinstall_bytes,
+  core_one_bucket, core_state, core_state_bytes and core_state_cover,
+- inv_row_sum_bmc (section 4.7),
+- the single-mode heavy proofs heavy_prove_packets and heavy_prove_bytes,
+  which heavy_prove covers.
 
 4.7 Limits
 ----------
@@ -530,10 +550,15 @@ The proofs leave the following out.
   reach the tracked buckets and counters, which the heavy and light proofs
   show for their tracked words.
 - The heavy maintenance port (clear and read-back) is checked formally only
-  from reset, by core_reinstall and the deep core tasks (section 4.6). The light proof covers the light
-  maintenance port, with at least six cycles from an operation to a
-  maintenance access of its bank and four back. The design needs five and
-  one, and the system gives the 16-cycle drain.
+  from reset, by core_reinstall and the deep core tasks (section 4.6). The
+  light proof covers the light maintenance port at the least distances that
+  the light unit accepts. A maintenance access of a bank comes at least five
+  cycles after an operation of that bank at LR, and an operation at least
+  one cycle after a maintenance access. One cycle less fails the proof in
+  either direction, because at four cycles a clear takes the RAM write port
+  from the update at LW, and in the same cycle an update reads its word
+  before the clear lands. The epoch manager and the export unit give at
+  least 12 cycles in the first direction and at least 9 in the second.
 - The heavy and light proofs reset only in the first cycle.
 - The order harness gives every record the same key with zero matrices, so
   every record hits one bucket set. Export stays disabled, the only AXI4-Lite

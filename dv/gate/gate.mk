@@ -26,14 +26,19 @@ GATE_TILES    := $(call pnr_tiles,sre_top)
 # -----------------------------------------------------------------------------
 # The flow synthesizes sre_top whole with the layout configuration. The tile
 # count shows that the reduced sizes took effect.
+#
+# The flow call stays behind a variable, because make runs a recipe line that
+# names $(MAKE) even under -n, and the cleared MAKEFLAGS would drop the -n.
+gate_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(GATE_SYNTH) \
+            PNR_UNIT=sre_top NUM_CORES=2
+
 $(GATE_NETLIST): $(RTL_SOURCES) $(HEADERS) $(BLACKBOXES) syn/config.mk syn/constraints.sdc
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "error: FLOW_HOME does not hold OpenROAD-flow-scripts" >&2; exit 1; }
 	@$(call need,yosys)
 	@mkdir -p $(GATE_SYNTH)
-	MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(GATE_SYNTH) \
-	  PNR_UNIT=sre_top NUM_CORES=2 synth > $(GATE_SYNTH)/synth.log 2>&1 \
+	$(gate_flow) synth > $(GATE_SYNTH)/synth.log 2>&1 \
 	  || { tail -20 $(GATE_SYNTH)/synth.log >&2; exit 1; }
 	@tiles=$$(grep -c '^ *fakeregfile_128x64 ' $@); \
 	  test "$$tiles" -eq $(GATE_TILES) \

@@ -36,9 +36,10 @@ not built yet.
   (AXI4-Stream), 32-bit AXI4-Lite configuration slave with registered readies
   that takes address and data in either order, 512-bit AXI4 write master.
 - Size parameters `HEAVY_TABLES`, `HEAVY_DEPTH` and `LIGHT_COUNTERS` on
-  `sre_top` and every unit under it (defaults 4, 2,048 and 65,536), with the
-  sizes readable in the GEOMETRY register. An unsupported size stops
-  elaboration in simulation, lint and synthesis (`make size-check`).
+  `sre_top` (defaults 4, 2,048 and 65,536), passed to the units that use
+  them, with the sizes readable in the GEOMETRY register. An unsupported size
+  instantiates a module that does not exist, which stops elaboration
+  (`make size-check`).
 - Four key modes (IPv4 5-tuple, IPv6 /64 pair, source address, destination
   address) with a version filter, and packet or byte counting.
 - Heavy part of four sub-tables of 2,048 buckets per bank, read in parallel,
@@ -60,11 +61,12 @@ not built yet.
   register-file tiles. Interrupts and 48-bit event counters.
 - Every valid and ready output is low from the first cycle of a reset.
 
-The specification is the [Sunrise-ES Interface Specification](doc/interface.rst).
-The unit boundaries are in the [Sunrise-ES Microarchitecture](doc/architecture.rst),
-the design review in the [Sunrise-ES Design Review](doc/design_review.rst) and
-the test plan in the [Sunrise-ES Test Plan](doc/test_plan.rst). Software sees the block through
-[sw/sre_regs.h](sw/sre_regs.h).
+The specification is the
+[Sunrise-ES Interface Specification](doc/interface.rst). The unit boundaries
+are in the [Sunrise-ES Microarchitecture](doc/architecture.rst), the design
+review in the [Sunrise-ES Design Review](doc/design_review.rst) and the test
+plan in the [Sunrise-ES Test Plan](doc/test_plan.rst). Software sees the
+block through [sw/sre_regs.h](sw/sre_regs.h).
 
 ## TCP monitor
 
@@ -82,8 +84,8 @@ the test plan in the [Sunrise-ES Test Plan](doc/test_plan.rst). Software sees th
   registered readies that accepts accesses from the first cycle after reset.
 - Size parameters `CONN_ENTRIES`, `TRACK_SLOTS` and `EVT_DEPTH` on
   `sre_tcpm_top` (defaults 4,096, 4,096 and 128), readable in the GEOMETRY
-  register. An unsupported size stops elaboration in simulation, lint and
-  synthesis.
+  register. An unsupported size instantiates a module that does not exist,
+  which stops elaboration.
 - TCP filter for IPv4 and IPv6, and a canonical endpoint order, so both
   directions of a connection share one entry of a direct-mapped connection
   table. The connection hash and the slot hashes are H3 hashes over a fixed
@@ -109,18 +111,22 @@ the test plan in the [Sunrise-ES Test Plan](doc/test_plan.rst). Software sees th
   48-bit counters.
 - Every valid and ready output is low from the first cycle of a reset.
 
-The specification is the [TCP Monitor Interface Specification](doc/tcpm_interface.rst).
-The unit boundaries are in the [TCP Monitor Microarchitecture](doc/tcpm_architecture.rst),
-the review findings in section 6 of the [Sunrise-ES Design Review](doc/design_review.rst) and
-the test plan in the [TCP Monitor Test Plan](doc/tcpm_test_plan.rst). Software sees the block
-through [sw/sre_tcpm_regs.h](sw/sre_tcpm_regs.h).
+The specification is the
+[TCP Monitor Interface Specification](doc/tcpm_interface.rst). The unit
+boundaries are in the
+[TCP Monitor Microarchitecture](doc/tcpm_architecture.rst), the review
+findings in section 6 of the [Sunrise-ES Design Review](doc/design_review.rst)
+and the test plan in the [TCP Monitor Test Plan](doc/tcpm_test_plan.rst).
+Software sees the block through [sw/sre_tcpm_regs.h](sw/sre_tcpm_regs.h).
 
 ## Repository
+
+The folders of the repository are listed in the following table.
 
 | Folder | Content |
 |---|---|
 | rtl/ | Verilog-2005 RTL: the sketch in `rtl/core/` with `rtl/sre.f`, the TCP monitor in `rtl/tcpm/` with `rtl/sre_tcpm.f`, shared modules in `rtl/common/`, `sre_defs.vh` and `sre_tcpm_defs.vh` |
-| dv/ | Testbenches, bound checkers, reference models, unit tests, formal harness, gate-level checks, macro model; the monitor's in `dv/tcpm/` |
+| dv/ | Testbenches, bound checkers, reference models, unit tests, formal harness, gate-level checks and macro model, with those of the monitor in `dv/tcpm/` |
 | doc/ | Specification and design documents |
 | syn/ | Synthesis and layout configuration, SDC, timing script |
 | sw/ | C register headers of both blocks |
@@ -156,13 +162,20 @@ multiply driven net. `make formal` runs the SymbiYosys proofs of the sketch.
 `make mutants-ci` applies each mutant of `dv/mutants/mutants.tsv` to a copy of
 the tree and runs its test there. `.ci/run` installs what it needs, runs lint,
 elab, test, coverage, formal and the mutants, and prints the time of each
-stage. On a clean clone with an empty HOME, held to six of the machine's
-eight cores, it took 2,037 s with both blocks: lint 32 s, elab 17 s, test
-974 s, coverage 1 s and the mutants 1,013 s (62 mutants and the equivalence
-proof of M56), with the formal tasks (392 s) running beside the mutants.
-Unit layouts shared the machine during that run. `make synth`, `make synth-tcpm`,
-`make pnr`, `make pnr-insertion`, `make size-check`, `make gate-x` and
-`make gate-test` run outside CI.
+stage. On a clean clone with an empty HOME and six cores, so that `.ci/run`
+ran the tests at `-j 6` and the proofs at `FORMAL_JOBS=6`, it took 2,037 s
+with both blocks: lint 32 s, elab 17 s, test 974 s, coverage 1 s and the
+mutants 1,013 s (62 mutants and the equivalence proof of M56), with the
+formal tasks (392 s) running beside the mutants. `make synth`,
+`make synth-tcpm`, `make pnr`, `make pnr-insertion`, `make size-check`,
+`make gate-x` and `make gate-test` run outside CI.
+
+`make size-check` takes sre_top and each unit of the sketch with size
+parameters through Verilator lint, slang and the read_slang front end of the
+flow, without simulation, at the unsupported sizes that the unit's
+parameters can express and at one supported size. It reported 111 of 111
+runs as expected. The monitor's units stop elaboration at an unsupported
+size in the same way, but no make target runs a size check of the monitor.
 
 ## Measured results of the sketch
 
@@ -189,7 +202,8 @@ through the design as one epoch at λ = 8, in packet mode with key mode IPv4
 cardinality estimates are given. The first is linear counting on the
 exported zero counts of both rows, averaged, as the requirements name it.
 The second adds the exported valid heavy entries whose flag is clear,
-because flows that stay in the heavy part never reach the light part.
+because flows that stay in the heavy part never reach the light part. The
+figures of each trace are listed in the following table.
 
 | Trace | Flows | Heavy hitters | F1 | Average relative error | Cardinality error, zero counts | Cardinality error, zero counts and heavy entries | Make target |
 |---|---|---|---|---|---|---|---|
@@ -214,12 +228,14 @@ statements and none on continuous assignments, so these figures are coarse.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 one-line faults drawn by
 `scripts/draw_mutants.py` (15 in control logic, 15 in datapath logic, across
-all eight units), and two more written by hand for the light logic of this
-release: M65 drops the W3 entry of the light window and M66 sends a
-maintenance read to the wrong bank's RAM. These are deliberate test bugs,
-each applied to a copy of the tree and run against the test named in its
-row. `make mutants-ci` killed all 32 on this release. Every row names the
-line on which its text now stands.
+all eight units), and two more added outside the draw for the light logic
+of this release. M65 inverts the bank compare of the W3 entry of the light
+window, and M66 sends a maintenance read to the wrong bank's RAM. These are
+deliberate test bugs, each applied to a copy of the tree and run against the
+test named in its row. `make mutants-ci` killed all 32 on this release.
+Every row names the line on which its text now stands. M26 left the table
+for `dv/mutants/dropped.tsv` when its line of the export was rewritten, and
+M31, drawn on the same unit, took its place.
 
 ### Formal proofs
 
@@ -289,22 +305,23 @@ at 1.45 ns. Per unit, the hash unit takes 126,247 cells with both copies of
 the matrices (19,456 flops), the light unit 25,744 cells, and the export
 44,602 cells with its beat buffers in 24 tiles.
 
-The synthesis run took 9 minutes with three threads and is not part of CI.
-It took the RTL of commit 11dc6d1, which is the RTL of this release, as did
-the gate-level runs below.
+The synthesis run took 9 minutes and is not part of CI. It took the RTL of
+commit 11dc6d1, which is the RTL of this release, as did the gate-level runs
+below.
 
 ### Layout
 
 `make pnr` lays the block out unit by unit with the stock OpenROAD flow on
 ASAP7, from `syn/config.mk` and `syn/constraints.sdc`, at two sub-tables of
 128 buckets and 1,024 light counters. The whole block is 141,881 cells even
-at these sizes, far past the roughly 50,000 cells that one routing run can
-hold in the 24 GiB of a build machine, so no run takes sre_top. The tiles are
-placed as macros. A unit passes when every net is routed, the detailed router
-reports no violation, setup and hold slack are non-negative at the WC and BC
-corners, and, for a unit that gates a ready port with rst_n, the rst_n to
-port path is timed. `scripts/pnr_report.py` reads the flow's reports and
-fails on a missing report, section or line.
+at these sizes, far past the 60,000 cells after synthesis above which
+`make pnr` fails a unit without laying it out (`PNR_MAX_CELLS` in
+`syn/pnr.mk`), so no run takes sre_top. The tiles are placed as macros. A
+unit passes when every net is routed, the detailed router reports no
+violation, setup and hold slack are non-negative at the WC and BC corners,
+and, for a unit that gates a ready port with rst_n, the rst_n to port path
+is timed. `scripts/pnr_report.py` reads the flow's reports and fails on a
+missing report, section or line.
 
 A unit laid out alone stands in for its neighbours at its ports. The SDC
 gives the same port budget as at the block ports (520 ps maximum and 150 ps
@@ -331,10 +348,12 @@ insertion delays are listed in the following table (ps).
 | sre_export | 386.0 / 414.4 / 469.4 | 265.3 / 290.2 / 337.0 | 265 |
 
 With this budget the flow's own hold repair after CTS stays within its
-buffer limit, so release 1.0's repair step with a larger limit is gone. The
-export now needs 730 hold buffers, where the earlier budget took 13,751.
-The layout results are listed in the following table (slack in ns), each
-with the commit that the run took.
+buffer limit. The export needs 730 hold buffers, where the same budget
+referenced to an ideal clock took 13,751. From f293398 on, `syn/config.mk`
+sets `HOLD_SLACK_MARGIN` to 20 ps, and every layout row of an earlier commit
+ran with hold repaired to the flow's default margin of 0 ps. The layout
+results are listed in the following table (slack in ns), each with the
+commit that the run took.
 
 | Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | DRC | rst_n to port slack WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -383,7 +402,7 @@ The figures below were measured by the make targets named with them, in
 simulation of the RTL with Verilator. Every top-level test compares every
 event, in order and bit for bit, and every counter with the C reference
 model, and fails on any cycle after initialization in which
-`s_axis_rec_tready` is low.
+`s_axis_rec_tready` is low. The figures are listed in the following table.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -393,7 +412,7 @@ model, and fails on any cycle after initialization in which
 | Record to event, FIFO empty, m_axis_evt ready | 11 cycles, fixed (12,442 events checked) | fixed, at most 16 | `make test-tcpm-traffic_bulk` |
 | Event rate, m_axis_evt ready | every one of 48,625 events left exactly 11 cycles after its record, events in consecutive cycles included | one per cycle | `make test-tcpm-traffic_bulk` |
 | One-cycle round trip (data and acknowledgment in consecutive cycles) | sampled with a round-trip time of 1 | must match | `make test-tcpm-ack_distance` |
-| Initialization after reset | `max(CONN_ENTRIES, TRACK_SLOTS)` cycles (4,096; 32 in the reduced build) | | `make test-tcpm-first_cycle`, `make test-tcpm-small_first_cycle` |
+| Initialization after reset | `max(CONN_ENTRIES, TRACK_SLOTS)` cycles (4,096 at the default size and 32 in the reduced build) | | `make test-tcpm-first_cycle`, `make test-tcpm-small_first_cycle` |
 | Bit-exact match with the reference model | every event and counter of 25 top-level tests, every output of the connection and tracker unit tests | bit-exact | `make test` |
 
 Against the traffic generator's ground truth, every round-trip sample
@@ -426,14 +445,15 @@ The hash unit's only control lines are its two size checks. The row drawn
 on one did not build, its replacement on the other did not build either, and
 both left the table for `dv/mutants/dropped.tsv`. The third draw came from
 the ingress. A later change of the tracker's write port removed the line of
-M49, which left the table the same way for M64, drawn on the same unit. `make
-mutants-ci` killed 29 of the 30. The survivor, M56, moves
-the reset value of the stage enables of the event unit's delay line. `make
-mutant-equiv` proves it equivalent at every output of the event unit with a
-SymbiYosys miter by k-induction, under the assumption that every result
-arrives the fixed decision latency after its record, as the connection and
-tracker units produce them. It is waived in `dv/mutants/waivers.tsv` with
-that reason, and the proof runs with the mutants in CI.
+M49, which left the table the same way for M64, drawn on the same unit.
+`make mutants-ci` killed 29 of the 30. The survivor, M56, moves the reset
+value of the stage enables of the event unit's delay line.
+`make mutant-equiv` proves it equivalent at every output of the event unit
+with a SymbiYosys miter by k-induction, under the assumption that every
+result arrives the fixed decision latency after its record, as the
+connection and tracker units produce them. It is waived in
+`dv/mutants/waivers.tsv` with that reason, and the proof runs with the
+mutants in CI.
 
 ### Synthesis of the TCP monitor
 
@@ -489,11 +509,13 @@ stands, with its reason.
   cost of one cycle of light latency and one more window entry. A layout of
   sre_light alone at full size (65,536 counters, 256 tiles, 24,050 cells
   after synthesis) was tried twice, before the tile pins were registered and
-  with the earlier port budget, and did not reach detailed routing. At 40%
-  utilization detailed placement failed (DPL-0036). At 25% utilization with
-  a 4 um macro halo it passed placement and clock tree synthesis and was
-  still working off congestion in global routing when it was stopped. No
-  full-size layout of the light part has been run since.
+  with the port budget referenced to an ideal clock, and did not reach
+  detailed routing. At the 40% utilization of `syn/config.mk` detailed
+  placement failed (DPL-0036). The second run overrode `syn/config.mk` with
+  25% utilization and a 4 um macro halo. It passed placement and clock tree
+  synthesis but did not finish global routing, where congestion was still
+  being worked off. No full-size layout of the light part has been run
+  since.
 - The composed row sum closes without bound only with the heavy half taken
   as proved by heavy_prove. With the heavy half asserted as well it is a
   bounded check from reset, to depth 20 (`make formal-deep`, 1,108 s). The
