@@ -282,7 +282,7 @@ build-test-%: $$(call unit_binary,$$*)
 # The table is drawn once by scripts/draw_mutants.py and committed before any
 # run. MUTANT_UNITS lists the units whose mutants run in CI.
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_UNITS := ingress hash heavy light query epoch export csr \
+MUTANT_UNITS := ingress hash heavy light query epoch export csr common \
                 tcpm_ingress tcpm_hash tcpm_conn tcpm_track tcpm_event tcpm_csr
 MUTANT_WORK  ?= $(BUILD)/mutants
 

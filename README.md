@@ -228,12 +228,26 @@ statements and none on continuous assignments, so these figures are coarse.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 one-line faults drawn by
 `scripts/draw_mutants.py` (15 in control logic, 15 in datapath logic, across
-all eight units), and two more added outside the draw for the light logic
-of this release. M65 inverts the bank compare of the W3 entry of the light
-window, and M66 sends a maintenance read to the wrong bank's RAM. These are
-deliberate test bugs, each applied to a copy of the tree and run against the
-test named in its row. `make mutants-ci` killed all 32 on this release.
-Every row names the line on which its text now stands. M26 left the table
+all eight units), and nine more added outside the draw for the logic of
+this release, which are listed in the following table. These are deliberate
+test bugs, each applied to a copy of the tree and run against the test
+named in its row. Every row names the line on which its text now stands.
+
+| Mutant | Fault | Test |
+|---|---|---|
+| M65 | The bank compare of the W3 entry of the light window is inverted | `make test-top-hazards` |
+| M66 | A light maintenance read goes to the wrong bank's RAM | `make test-top-hazards` |
+| M67 | A matrix read in the cycle of a write to its word returns the old word | `make test-epoch` |
+| M68 | The matrix read-back word of the hash unit is not registered | `make test-epoch` |
+| M69 | The active matrices follow the shadow copy in every cycle but the commit | `make test-epoch` |
+| M70 | The commit hold-off of DR-3 is dropped for the matrix range | `make test-epoch` |
+| M71 | The first word past the matrix range answers OKAY instead of SLVERR | `make test-epoch` |
+| M72 | A matrix read takes its word index from the previous read's address | `make test-epoch` |
+| M73 | The read-valid flop of the tiled RAM wrapper resets high | `make test-common` |
+
+`make mutants-ci` killed all 32 rows before M67 to M73 were added, and
+M67 to M73 were each killed by the test of their row in a run of those seven
+alone (`scripts/run_mutants.sh` on a table of the seven rows). M26 left the table
 for `dv/mutants/dropped.tsv` when its line of the export was rewritten, and
 M31, drawn on the same unit, took its place.
 
