@@ -323,15 +323,14 @@ module sre_heavy_checker #(
   // The mirror takes every write as it reaches the RAM ports, the pipeline's
   // bucket write at HW and the registered maintenance clear, so it holds what
   // a sequential read of each bucket returns. It lives across resets like the
-  // RAMs do, and a bucket counts as known once it has been written.
+  // RAMs do, and a bucket counts as known once it has been written. The known
+  // flags start at zero because they are 2-state.
   logic [BUCKET_W-1:0] mirror[BANKS][TABLES][DEPTH];
   bit                  known [BANKS][TABLES][DEPTH];
 
-  initial begin
-    foreach (known[b, t, a]) known[b][t][a] = 1'b0;
-  end
-
-  always_ff @(posedge clk) begin
+  // The testbench back door also writes the mirror, so this block is a plain
+  // always rather than always_ff.
+  always @(posedge clk) begin
     for (int t = 0; t < TABLES; t++) begin
       if (hw_table[t]) begin
         mirror[hw_bank][t][hw_heavy_index[t*IDX_W+:IDX_W]] <= hw_word;
@@ -672,13 +671,11 @@ module sre_heavy_checker #(
   c_bank_switch :
   cover property (@(posedge clk) hd_valid && hf_valid && hd_bank != hf_bank);
 
-  // Hazard counts, printed at the end of simulation. They are statistics of
-  // the checker and count across resets, so they start from an initial value.
-  /* verilator lint_off PROCASSINIT */
-  longint forward_count[3] = '{default: 0};
-  longint bypass_count [4] = '{default: 0};
-  longint flagged_count[2] = '{default: 0};
-  /* verilator lint_on PROCASSINIT */
+  // Hazard counts, printed at the end of simulation. They count across
+  // resets, and as 2-state variables they start at zero.
+  longint forward_count[3];
+  longint bypass_count [4];
+  longint flagged_count[2];
 
   always_ff @(posedge clk) begin
     if (rst_n && hf_valid) begin

@@ -487,13 +487,10 @@ module sre_light_checker #(
   // The mirror takes each row's LW write and the maintenance clears in the
   // cycle they are presented to the RAMs, so it holds what a sequential read
   // of each word returns. It lives across resets like the RAMs do, and a word
-  // counts as known once it has been written.
+  // counts as known once it has been written. The known flags start at zero
+  // because they are 2-state.
   logic [63:0] mirror[BANKS][ROWS][DEPTH];
   bit          known [BANKS][ROWS][DEPTH];
-
-  initial begin
-    foreach (known[b, r, a]) known[b][r][a] = 1'b0;
-  end
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROWS; r++) begin

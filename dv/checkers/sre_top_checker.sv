@@ -497,8 +497,10 @@ module sre_top_checker #(
     lost_now[1]     = light_lost1[48*row_done.bank+:48];
     rounding_change = light_rounding[48*row_done.bank+:48] - row_done.rounding_before;
     for (int r = 0; r < 2; r++) begin
-      longint light_side;
-      light_side = row_done.light_change[r] + longint'(48'(lost_now[r] - row_done.lost_before[r]));
+      longint        light_side;
+      logic   [47:0] lost_change;
+      lost_change = lost_now[r] - row_done.lost_before[r];
+      light_side = row_done.light_change[r] + longint'(lost_change);
       row_conserved[r] = (((row_done.bytes ? light_side * 64 : light_side) -
                            longint'(rounding_change) + row_done.heavy_change) & TALLY_MASK) ==
           (row_done.increment & TALLY_MASK);

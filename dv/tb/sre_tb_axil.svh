@@ -517,20 +517,17 @@ class sre_tb_axil_monitor;
 
   local bit                     running;
   local bit                     in_reset;
-  local longint                 first_cycle;
   local bit                     aw_held;
   local bit                     w_held;
   local bit              [11:0] write_address;
   local longint                 aw_cycle;
   local longint                 w_cycle;
   local bit                     b_seen;
-  local longint                 b_first;
   local bit              [ 1:0] b_resp;
   local bit                     ar_held;
   local bit              [11:0] read_address;
   local longint                 ar_cycle;
   local bit                     r_seen;
-  local longint                 r_first;
   local bit              [33:0] r_payload;
 
   function new(virtual sre_tb_axil_if vif, virtual sre_tb_ctl_if ctl, sre_tb_scoreboard scoreboard);
@@ -538,7 +535,6 @@ class sre_tb_axil_monitor;
     this.ctl        = ctl;
     this.scoreboard = scoreboard;
     in_reset        = 1'b1;
-    first_cycle     = -1;
   endfunction
 
   local function void fault(string text);
@@ -572,8 +568,7 @@ class sre_tb_axil_monitor;
         continue;
       end
       if (in_reset) begin
-        in_reset    = 1'b0;
-        first_cycle = now;
+        in_reset = 1'b0;
         first_cycle_checks++;
         if (vif.awready || vif.wready || vif.arready)
           fault($sformatf(
@@ -609,9 +604,8 @@ class sre_tb_axil_monitor;
           longint due;
           due = (aw_cycle > w_cycle ? aw_cycle : w_cycle) + 3;
           if (!b_seen) begin
-            b_seen  = 1'b1;
-            b_first = now;
-            b_resp  = vif.bresp;
+            b_seen = 1'b1;
+            b_resp = vif.bresp;
             if (now < due)
               fault(
                   $sformatf(
@@ -648,7 +642,6 @@ class sre_tb_axil_monitor;
         else begin
           if (!r_seen) begin
             r_seen    = 1'b1;
-            r_first   = now;
             r_payload = {vif.rresp, vif.rdata};
             if (now < ar_cycle + 2)
               fault($sformatf(

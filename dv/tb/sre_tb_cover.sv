@@ -1,9 +1,6 @@
 // =============================================================================
 // sre_tb_cover.sv : cover points of the top-level test plan
 // =============================================================================
-// Signals are read through interface ports the linter cannot follow.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
 
 module sre_tb_cover
   import sre_tb_pkg::*;
@@ -49,10 +46,12 @@ module sre_tb_cover
   assign qry_taken = qry_tvalid && qry_tready;
   assign rsp_taken = rsp_tvalid && rsp_tready;
   assign mem_b_taken = axi_if.bvalid && axi_if.bready;
-  assign mem_b_completion = completion_flags.size() > 0 && completion_flags[0];
   assign status_full_deferred = axil_if.rvalid && axil_if.rready && axil_if.rresp == 2'b00 &&
       csr_read_address == 12'(reg_status) && (axil_if.rdata & status_pending) != 0 &&
       (axil_if.rdata & status_waiting) != 0;
+
+  // a queue element can be read in procedural code only
+  always_comb mem_b_completion = completion_flags.size() > 0 && completion_flags[0];
 
   // the first edge of a run sees rst_n fall from a known state
   initial begin
@@ -183,6 +182,3 @@ module sre_tb_cover
   cover property (@(posedge clk) rst_n_last && !ctl.rst_n && burst_open);
 
 endmodule
-
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

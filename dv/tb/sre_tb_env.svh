@@ -603,7 +603,6 @@ class sre_tb_env;
     int unsigned       status;
     int unsigned       mode;
     int unsigned       length;
-    int unsigned       dropped;
     int unsigned       seen_generation;
     int                armed_seen;
     longint unsigned   count;
@@ -702,7 +701,7 @@ class sre_tb_env;
       if (check_dropped_counter) begin
         wait_cycles(40);
         read_counter(CNT_DROPPED, count);
-        if (count != 64'(dropped_expected))
+        if (count != dropped_expected)
           fail($sformatf(
                "DROPPED reads %0d after epoch %0d was dropped, expected %0d",
                count,
@@ -1174,7 +1173,7 @@ class sre_tb_env;
       bit [47:0] lost;
       lost = row == 0 ? comp[367:320] : comp[431:384];
       if (byte_mode) begin
-        left  = 48'(64 * (counter_sum[row] + lost)) - comp[495:448] + vote_sum;
+        left  = 64 * (counter_sum[row] + lost) - comp[495:448] + vote_sum;
         right = comp[303:256];
       end else begin
         left  = counter_sum[row] + lost + vote_sum;
@@ -1229,11 +1228,11 @@ class sre_tb_env;
       longint unsigned want;
       csr.read_counter(n, value);
       case (n)
-        CNT_DEFERRED:      want = (64'(deferred_expected) & MASK48);
-        CNT_EXPORTED:      want = (64'(exported_expected) & MASK48);
-        CNT_DROPPED:       want = (64'(dropped_expected) & MASK48);
-        CNT_EXPORT_ERRORS: want = (64'(mem.error_responses) & MASK48);
-        default:           want = (64'(sre_model_counter(n)) & MASK48);
+        CNT_DEFERRED:      want = (deferred_expected & MASK48);
+        CNT_EXPORTED:      want = (exported_expected & MASK48);
+        CNT_DROPPED:       want = (dropped_expected & MASK48);
+        CNT_EXPORT_ERRORS: want = (mem.error_responses & MASK48);
+        default:           want = (sre_model_counter(n) & MASK48);
       endcase
       if (value != want)
         fail($sformatf("counter %s reads %0d, expected %0d", counter_names[n], value, want));
@@ -1242,7 +1241,7 @@ class sre_tb_env;
     // independent of the model
     filtered = 0;
     foreach (sb.stats[e]) filtered += sb.stats[e].filtered;
-    if (sre_model_counter(CNT_RECORDS) != (64'(sb.records_accepted) & MASK48))
+    if (sre_model_counter(CNT_RECORDS) != (sb.records_accepted & MASK48))
       fail($sformatf(
            "model counts %0d records, %0d accepted",
            sre_model_counter(
@@ -1250,7 +1249,7 @@ class sre_tb_env;
            ),
            sb.records_accepted
            ));
-    if (sre_model_counter(CNT_QUERIES) != (64'(sb.queries_accepted) & MASK48))
+    if (sre_model_counter(CNT_QUERIES) != (sb.queries_accepted & MASK48))
       fail($sformatf(
            "model counts %0d queries, %0d accepted",
            sre_model_counter(
@@ -1258,7 +1257,7 @@ class sre_tb_env;
            ),
            sb.queries_accepted
            ));
-    if (sre_model_counter(CNT_FILTERED) != (64'(filtered) & MASK48))
+    if (sre_model_counter(CNT_FILTERED) != (filtered & MASK48))
       fail($sformatf(
            "model counts %0d filtered, %0d sent", sre_model_counter(CNT_FILTERED), filtered));
     counter_checks++;

@@ -136,7 +136,6 @@ class sre_tb_scoreboard;
   // commit that opened the current epoch, -1 when unknown
   longint                       last_commit                         = -1;
   bit                           last_export;
-  longint                       last_free_bound                     = -1;
 
   // swap commands by the cycle they are carried out in
   longint                       command_requests      [$];
@@ -154,7 +153,6 @@ class sre_tb_scoreboard;
   local bit                     read_open;
   local bit             [ 11:0] read_address;
   local longint                 read_cycle;
-  local bit                     read_answered;
 
   // ---------------------------------------------------------------------------
   // Record rate window
@@ -447,8 +445,9 @@ class sre_tb_scoreboard;
     if (last_commit >= 0) begin
       if (active.epoch_length > 2) request = last_commit + longint'(active.epoch_length) - 2;
       else if (active.epoch_length != 0) request = last_commit;
-      while (command_requests.size() > 0 && command_requests[0] < last_commit)
-      void'(command_requests.pop_front());
+      while (command_requests.size() > 0 && command_requests[0] < last_commit) begin
+        void'(command_requests.pop_front());
+      end
       if (command_requests.size() > 0 && (request < 0 || command_requests[0] < request))
         request = command_requests[0];
       if (request < 0)
@@ -665,8 +664,9 @@ class sre_tb_scoreboard;
     split = first_free;
     if (armed_seen >= 0 && armed_after(writes, split) != armed_seen[0]) begin
       best = -1;
-      for (int candidate = first_free; candidate <= last_fixed && best < 0; candidate++)
-      if (armed_after(writes, candidate) == armed_seen[0]) best = candidate;
+      for (int candidate = first_free; candidate <= last_fixed && best < 0; candidate++) begin
+        if (armed_after(writes, candidate) == armed_seen[0]) best = candidate;
+      end
       if (best < 0) begin
         placed.explained = 1'b0;
         fail($sformatf(

@@ -142,7 +142,7 @@ function automatic int unsigned reg_lookup(string name);
   int address;
   address = sre_tb_reg(name);
   if (address < 0) $fatal(1, "register %s is missing from the register header", name);
-  return int'(address);
+  return address;
 endfunction
 
 function automatic int unsigned mask_lookup(string name);
