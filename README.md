@@ -376,7 +376,7 @@ commit that the run took.
 | sre_epoch | ef9bd76 | 3,654 | 0 | 38.6 x 38.6 | 1.341 / 1.504 | 0.098 / 0.049 | 0 | | pass |
 | sre_csr | a4a071d | 6,273 | 0 | 50.6 x 50.6 | 1.114 / 1.362 | 0.096 / 0.048 | 0 | 1.345 / 1.435 | pass |
 | sre_export | ef9bd76 | 37,044 | 16 | 157.4 x 157.4 | 1.046 / 1.501 | 0.044 / 0.020 | 0 | | pass |
-| sre_light | f293398 | 13,510 | 4 | 89.2 x 89.2 | 1.070 / 1.557 | 0.055 / 0.016 | 0 | | pass |
+| sre_light | f9e0d83 | 13,489 | 4 | 89.2 x 89.2 | 1.033 / 1.524 | 0.048 / 0.010 | 0 | | pass |
 | sre_heavy | 2f05eca | 23,252 | 16 | 141.1 x 141.1 | 0.762 / 1.737 | 0.042 / 0.005 | 0 | | pass |
 | sre_hash | 2f05eca | 56,751 after synthesis | 0 | | | | | | detailed routing not finished |
 
@@ -384,15 +384,12 @@ The RTL of every unit is that of this release. After ef9bd76 the matrices
 moved into the hash unit (a4a071d), and after 2f05eca the RAM wrapper gained
 its registered inputs, which only the light rows use (11dc6d1). With the
 option off the wrapper builds the same logic as before. The layout of
-sre_light with registered tile pins first failed hold at BC by 7 ps on a
-flop that drives a tile address pin, because the detailed routes after the
-last hold repair took more than the repair had left. The flow now repairs
-hold to 20 ps of slack (f293398), and the second run passed. That run used
-the earlier port clock latency of the light unit (127 ps). With the
-registered tile pins a clock tree run gives 138 ps, which the SDC now
-holds (04e0fac). The 11 ps move the port timing of the light unit by that
-amount, against 1.070 ns of setup slack on its worst input path and
-0.104 ns of hold slack on its worst output path at BC in the run above.
+sre_light with registered tile pins at 11dc6d1 failed hold at BC by 7 ps on
+a flop that drives a tile address pin, because the detailed routes after the
+last hold repair took more than the repair had left. With hold repaired to
+20 ps of slack (f293398) and the port clock latency of 138 ps that a clock
+tree run gives with the registered tile pins (04e0fac), the light row above
+passes. Later commits change comments, tests and documents only.
 
 sre_hash, with both copies of the matrices, is 56,751 cells after synthesis
 at the layout sizes (8,948 flops), near the memory limit of one routing
@@ -508,9 +505,6 @@ stands, with its reason.
   several hours, and the run of this release was still in detailed routing
   when the release was cut. Seven of the eight units pass. No whole-block
   run is possible, because sre_top is 141,881 cells at the layout sizes.
-- The light layout with the 138 ps port clock latency now in the SDC has not
-  finished. The passing run used 127 ps, measured before the tile pins were
-  registered.
 - Cardinality from the exported zero counts alone misses the 3% target on
   all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
   counting plus the unflagged heavy entries, which is within 0.8%.
@@ -530,6 +524,14 @@ stands, with its reason.
   synthesis but did not finish global routing, where congestion was still
   being worked off. No full-size layout of the light part has been run
   since.
+- The flow reads one SDC at both corners, so the port clock latency of a
+  unit layout is the least insertion delay of its flops at BC. At WC those
+  flops sit 55 to 121 ps deeper (the insertion table under Layout), which
+  eases the setup of input paths and the hold of output paths at WC by that
+  difference. The setup slack of every passing unit at WC is far larger
+  (at least 0.762 ns), but its hold slack at WC is not (0.042 ns for
+  sre_heavy), so a hold shortfall of an output path at WC could be hidden. At BC, the corner
+  where hold is tightest, the figure is the measured one.
 - The composed row sum closes without bound only with the heavy half taken
   as proved by heavy_prove. With the heavy half asserted as well it is a
   bounded check from reset, to depth 20 (`make formal-deep`, 1,108 s). The
