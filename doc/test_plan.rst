@@ -191,6 +191,12 @@ matrix_commit_race              A matrix word due from 4 cycles before to 22 aft
                                 and later it clears the arm bit. A read in the carry-out cycle
                                 returns the old value. Every epoch is exported with all
                                 sub-tables filled
+matrix_traffic                  Random matrix writes, some twice and some past the last word,
+                                and reads beside full traffic. Timer epochs with a write aimed
+                                at each commit, timer epochs shorter than an export whose swaps
+                                wait, and early and late command swaps. Every read-back, write
+                                response and held CLOSED_EPOCH read is checked against the
+                                register rules, and every response and export against the model
 accuracy_s08                    Zipf trace of skew 0.8
 accuracy_s10                    Zipf trace of skew 1.0
 accuracy_s12                    Zipf trace of skew 1.2
