@@ -378,7 +378,7 @@ commit that the run took.
 | sre_export | ef9bd76 | 37,044 | 16 | 157.4 x 157.4 | 1.046 / 1.501 | 0.044 / 0.020 | 0 | | pass |
 | sre_light | f9e0d83 | 13,489 | 4 | 89.2 x 89.2 | 1.033 / 1.524 | 0.048 / 0.010 | 0 | | pass |
 | sre_heavy | 2f05eca | 23,252 | 16 | 141.1 x 141.1 | 0.762 / 1.737 | 0.042 / 0.005 | 0 | | pass |
-| sre_hash | 2f05eca | 56,751 after synthesis | 0 | | | | | | detailed routing not finished |
+| sre_hash | f9e0d83 | 55,416 | 0 | 142.8 x 142.8 | 0.788 / 1.326 | 0.124 / 0.035 | 0 | | pass |
 
 The RTL of every unit is that of this release. After ef9bd76 the matrices
 moved into the hash unit (a4a071d), and after 2f05eca the RAM wrapper gained
@@ -392,9 +392,12 @@ tree run gives with the registered tile pins (04e0fac), the light row above
 passes. Later commits change comments, tests and documents only.
 
 sre_hash, with both copies of the matrices, is 56,751 cells after synthesis
-at the layout sizes (8,948 flops), near the memory limit of one routing
-run. Its layout (2f05eca) was still in detailed routing at this release.
-The known issues list it.
+at the layout sizes (8,948 flops). Its layout needed 53 hold buffers, where
+the layout of release 1.0, with the matrices in sre_csr and the port budget
+referenced to an ideal clock, needed 25,116. Its detailed routing took 1.6
+hours with a peak of 19.8 GB (`make pnr UNIT=sre_hash` with
+`PNR_THREADS=8`). A run at 2f05eca did not finish detailed routing and gave
+no figures.
 
 ### Gate level
 
@@ -499,12 +502,10 @@ Formal proofs and layout of the monitor are not done yet.
 Each item below is a gap, a missed target or a weakness of the design as it
 stands, with its reason.
 
-- The sketch's layout is incomplete. sre_hash, which now holds both copies
-  of the matrices, has no finished layout. At 56,751 cells after synthesis
-  at the layout sizes its routing run needs most of the machine's memory for
-  several hours, and the run of this release was still in detailed routing
-  when the release was cut. Seven of the eight units pass. No whole-block
-  run is possible, because sre_top is 141,881 cells at the layout sizes.
+- Every unit is laid out alone at the reduced layout sizes, and no run takes
+  the whole block, because sre_top is 141,881 cells at those sizes, past the
+  60,000 cells that `make pnr` takes. The timing between units rests on the
+  port budget of the SDC.
 - Cardinality from the exported zero counts alone misses the 3% target on
   all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
   counting plus the unflagged heavy entries, which is within 0.8%.
@@ -532,6 +533,12 @@ stands, with its reason.
   (at least 0.762 ns), but its hold slack at WC is not (0.042 ns for
   sre_heavy), so a hold shortfall of an output path at WC could be hidden. At BC, the corner
   where hold is tightest, the figure is the measured one.
+- The hash unit takes 126,247 of the block's 278,872 cells in `make synth`,
+  with 19,456 matrix flops. The ASAP7 library has no flop with an enable or
+  a synchronous reset, so each matrix bit also takes a multiplexer and a
+  gate, by count some 39,000 cells. Clock gates on the shadow words and on
+  the active copy would remove most of them, but they are a change of the
+  plan and have not been made.
 - The composed row sum closes without bound only with the heavy half taken
   as proved by heavy_prove. With the heavy half asserted as well it is a
   bounded check from reset, to depth 20 (`make formal-deep`, 1,108 s). The
