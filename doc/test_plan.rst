@@ -469,43 +469,43 @@ beat and epoch numbers that never go back.
 
 The CI tasks are listed in the following table. The times are wall-clock
 seconds of the formal stage of one ``.ci/run`` at ``FORMAL_JOBS=6``, with
-the mutants running beside it. The whole stage took 392 seconds.
+the mutants running beside it. The whole stage took 633 seconds.
 
 ==================  ========  ==============  ======  =================================================
 Task                Engine    Mode, depth     Time    Checks
 ==================  ========  ==============  ======  =================================================
-heavy_prove         bitwuzla  prove, 4        392     Forwarding, writes, light operations, heavy half
+heavy_prove         bitwuzla  prove, 4        633     Forwarding, writes, light operations, heavy half
                                                       of the row sum, single ownership
-heavy_arith_charge  bitwuzla  bmc, 1          101     HF sums and tests of a charged bucket
-heavy_arith_grow    bitwuzla  bmc, 1          20      HF sums and tests of a grown bucket
-heavy_arith_plain   bitwuzla  bmc, 1          10      HF sums and tests of an untouched bucket
-heavy_arith_fresh   bitwuzla  bmc, 1          7       HF sums and tests of a freshly installed bucket
-heavy_arith_flags   bitwuzla  bmc, 1          8       Key match and lower flags
-heavy_cover         bitwuzla  cover, 12       22      Evictions at λ 2 and 32, vote+ overflow, vote-
+heavy_arith_charge  bitwuzla  bmc, 1          133     HF sums and tests of a charged bucket
+heavy_arith_grow    bitwuzla  bmc, 1          34      HF sums and tests of a grown bucket
+heavy_arith_plain   bitwuzla  bmc, 1          15      HF sums and tests of an untouched bucket
+heavy_arith_fresh   bitwuzla  bmc, 1          13      HF sums and tests of a freshly installed bucket
+heavy_arith_flags   bitwuzla  bmc, 1          14      Key match and lower flags
+heavy_cover         bitwuzla  cover, 12       40      Evictions at λ 2 and 32, vote+ overflow, vote-
                                                       saturation, a flagged install, rounded evictions
                                                       and charges, the DD-1 reinstall, forwarding at
                                                       each distance
-core_reinstall      bitwuzla  bmc, 29         160     Clear of both banks through the maintenance ports,
+core_reinstall      bitwuzla  bmc, 29         255     Clear of both banks through the maintenance ports,
                                                       then every bucket and light word equal to the
                                                       reference through a reinstall after eviction
-order               bitwuzla  bmc, 40         127     Query order at full tag width, stalled beat held,
+order               bitwuzla  bmc, 40         184     Query order at full tag width, stalled beat held,
                                                       epochs never go back
-order_cover         yices     cover, 64       146     2, 3 and 4 held queries, the second tracked query
+order_cover         yices     cover, 64       220     2, 3 and 4 held queries, the second tracked query
                                                       answered after the first, a 31-cycle wait and a
                                                       new epoch
-light_prove         yices     prove, 4        160     Forwarding, writes, saturation, both tallies,
+light_prove         yices     prove, 4        207     Forwarding, writes, saturation, both tallies,
                                                       light half of the row sum, query minimum
-light_cover         yices     cover, 12       9       Forwarding from each window entry, lost units in
+light_cover         yices     cover, 12       19      Forwarding from each window entry, lost units in
                                                       both modes and across a clear, rounding, a query
                                                       at the packet maximum, a maintenance read, each
                                                       bank hand-over at its least distance
-inv_row_sum         yices     prove, 4        46      Glue and the composed row sum of every operation
-order_prove         yices     prove, 20       39      Query order at two-bit tags
-inv_estimate        bitwuzla  prove, 2        8       Estimate bound, response beat and order
-inv_row_sum_cover   yices     cover, 13       19      Records that lose units in either row, a rounded
+inv_row_sum         yices     prove, 4        60      Glue and the composed row sum of every operation
+order_prove         yices     prove, 20       56      Query order at two-bit tags
+inv_estimate        bitwuzla  prove, 2        11      Estimate bound, response beat and order
+inv_row_sum_cover   yices     cover, 13       32      Records that lose units in either row, a rounded
                                                       byte-mode eviction, a vote+ overflow, a packet
                                                       eviction of more than 255 units
-inv_estimate_cover  yices     cover, 24       3       Responses found with and without flag and not
+inv_estimate_cover  yices     cover, 24       5       Responses found with and without flag and not
                                                       found, one after the DD-1 reinstall with the
                                                       estimate equal to the count, a full FIFO
 ==================  ========  ==============  ======  =================================================

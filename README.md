@@ -162,11 +162,13 @@ multiply driven net. `make formal` runs the SymbiYosys proofs of the sketch.
 `make mutants-ci` applies each mutant of `dv/mutants/mutants.tsv` to a copy of
 the tree and runs its test there. `.ci/run` installs what it needs, runs lint,
 elab, test, coverage, formal and the mutants, and prints the time of each
-stage. On a clean clone with an empty HOME and six cores, so that `.ci/run`
-ran the tests at `-j 6` and the proofs at `FORMAL_JOBS=6`, it took 2,037 s
-with both blocks: lint 32 s, elab 17 s, test 974 s, coverage 1 s and the
-mutants 1,013 s (62 mutants and the equivalence proof of M56), with the
-formal tasks (392 s) running beside the mutants. `make synth`,
+stage. On a clean clone of 691cbcb with an empty HOME and six cores
+(`taskset -c 0-5`), so that `.ci/run` ran the tests at `-j 6` and the
+proofs at `FORMAL_JOBS=6`, it passed in 3,588 s with both blocks: lint
+36 s, elab 24 s, test 961 s, coverage 2 s and the mutants 2,565 s
+(69 mutants and the equivalence proof of M56), with the formal tasks
+(633 s) running beside the mutants. Layout runs of the small units held the
+other two cores of the machine during that run. `make synth`,
 `make synth-tcpm`, `make pnr`, `make pnr-insertion`, `make size-check`,
 `make gate-x` and `make gate-test` run outside CI.
 
@@ -245,9 +247,7 @@ named in its row. Every row names the line on which its text now stands.
 | M72 | A matrix read takes its word index from the previous read's address | `make test-epoch` |
 | M73 | The read-valid flop of the tiled RAM wrapper resets high | `make test-common` |
 
-`make mutants-ci` killed all 32 rows before M67 to M73 were added, and
-M67 to M73 were each killed by the test of their row in a run of those seven
-alone (`scripts/run_mutants.sh` on a table of the seven rows). M26 left the table
+`make mutants-ci` killed all 39 in the CI run above. M26 left the table
 for `dv/mutants/dropped.tsv` when its line of the export was rewritten, and
 M31, drawn on the same unit, took its place.
 
@@ -276,7 +276,7 @@ assumes their formulas, which five combinational tasks prove on the fetch
 logic, so it holds only together with them. The heavy maintenance port is
 idle in the new proofs, so the bounded task core_reinstall, which clears both
 banks from reset and then compares every table word with the reference,
-stays in the set. All 17 passed in 392 s at `FORMAL_JOBS=6` beside the
+stays in the set. All 17 passed in 633 s at `FORMAL_JOBS=6` beside the
 mutants in the CI run above, heavy_prove being the longest. Each property
 also runs as concurrent assertions in the heavy, light and top checkers in
 every simulation. The test plan lists every task and what it leaves out.
@@ -371,9 +371,9 @@ commit that the run took.
 
 | Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | DRC | rst_n to port slack WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| sre_ingress | ef9bd76 | 2,642 | 0 | 34.6 x 34.6 | 1.290 / 1.429 | 0.071 / 0.034 | 0 | 1.290 / 1.429 | pass |
-| sre_query | ef9bd76 | 2,974 | 0 | 34.5 x 34.5 | 1.255 / 1.509 | 0.103 / 0.051 | 0 | | pass |
-| sre_epoch | ef9bd76 | 3,654 | 0 | 38.6 x 38.6 | 1.341 / 1.504 | 0.098 / 0.049 | 0 | | pass |
+| sre_ingress | 691cbcb | 2,642 | 0 | 34.6 x 34.6 | 1.290 / 1.429 | 0.071 / 0.034 | 0 | 1.290 / 1.429 | pass |
+| sre_query | 691cbcb | 2,974 | 0 | 34.5 x 34.5 | 1.255 / 1.509 | 0.103 / 0.051 | 0 | | pass |
+| sre_epoch | 691cbcb | 3,654 | 0 | 38.6 x 38.6 | 1.341 / 1.504 | 0.098 / 0.049 | 0 | | pass |
 | sre_csr | a4a071d | 6,273 | 0 | 50.6 x 50.6 | 1.114 / 1.362 | 0.096 / 0.048 | 0 | 1.345 / 1.435 | pass |
 | sre_export | ef9bd76 | 37,044 | 16 | 157.4 x 157.4 | 1.046 / 1.501 | 0.044 / 0.020 | 0 | | pass |
 | sre_light | f9e0d83 | 13,489 | 4 | 89.2 x 89.2 | 1.033 / 1.524 | 0.048 / 0.010 | 0 | | pass |
@@ -389,7 +389,9 @@ a flop that drives a tile address pin, because the detailed routes after the
 last hold repair took more than the repair had left. With hold repaired to
 20 ps of slack (f293398) and the port clock latency of 138 ps that a clock
 tree run gives with the registered tile pins (04e0fac), the light row above
-passes. Later commits change comments, tests and documents only.
+passes. Later commits change no RTL but comments. The runs of sre_ingress,
+sre_query and sre_epoch at 691cbcb, with the 20 ps hold margin, gave the
+same figures as their runs at ef9bd76 without it.
 
 sre_hash, with both copies of the matrices, is 56,751 cells after synthesis
 at the layout sizes (8,948 flops). Its layout needed 53 hold buffers, where
@@ -539,6 +541,9 @@ stands, with its reason.
   gate, by count some 39,000 cells. Clock gates on the shadow words and on
   the active copy would remove most of them, but they are a change of the
   plan and have not been made.
+- CI took 3,588 s on six cores, against an aim of half an hour. The
+  mutants took 2,565 s of it, and the seven mutants of the matrix port, the
+  CSR unit's matrix range and the RAM wrapper each rebuild a unit testbench.
 - The composed row sum closes without bound only with the heavy half taken
   as proved by heavy_prove. With the heavy half asserted as well it is a
   bounded check from reset, to depth 20 (`make formal-deep`, 1,108 s). The
