@@ -391,7 +391,9 @@ last hold repair took more than the repair had left. With hold repaired to
 tree run gives with the registered tile pins (04e0fac), the light row above
 passes. Later commits change no RTL but comments. The runs of sre_ingress,
 sre_query and sre_epoch at 691cbcb, with the 20 ps hold margin, gave the
-same figures as their runs at ef9bd76 without it.
+same figures as their runs at ef9bd76 without it. A run of sre_csr at
+691cbcb was stopped in detailed routing with two violations left after
+35 minutes, so its row is the run at a4a071d, before the 20 ps margin.
 
 sre_hash, with both copies of the matrices, is 56,751 cells after synthesis
 at the layout sizes (8,948 flops). Its layout needed 53 hold buffers, where
