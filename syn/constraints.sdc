@@ -3,7 +3,7 @@
 # =============================================================================
 
 # -----------------------------------------------------------------------------
-# Clock
+# Clock and block port budget
 # -----------------------------------------------------------------------------
 set clk_period      2604
 set input_max       520
@@ -18,18 +18,16 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # -----------------------------------------------------------------------------
 # Port clock
 # -----------------------------------------------------------------------------
-# A unit laid out alone stands in for its neighbours at its ports, and a
-# neighbouring source or sink sits as deep in the same balanced tree as the
-# unit's own register leaves. The port delays are therefore referenced to a
-# virtual clock whose latency is the clock insertion delay measured at those
-# leaves. It applies to inputs and outputs alike, so the outputs take the hold
-# requirement that the inputs lose.
+# A unit laid out alone stands in for its neighbours at its ports. The block
+# is assumed to get one balanced tree, in which the earliest register leaves
+# of every unit sit at the same insertion delay. The port delays are therefore
+# referenced to a virtual clock whose latency is that delay as measured in the
+# unit's own tree, so a neighbour's flop launches no earlier than the unit's
+# earliest flop.
 #
 # The flow reads this file once for WC and BC, and set_clock_latency takes an
 # early and a late value but no corner. Each figure is therefore the least
-# leaf insertion delay at BC, rounded down, for both corners. A WC figure would
-# launch the inputs at BC later than any real source could and hide real hold
-# violations there, while the BC figure only adds pessimism at WC.
+# leaf insertion delay at BC, rounded down, for both corners.
 #
 # Before CTS the real clock is ideal at zero latency, so until then input paths
 # look tighter and output paths looser by the latency.
@@ -74,19 +72,97 @@ create_clock -name clk_port -period $clk_period
 set_clock_latency -source $port_latency [get_clocks clk_port]
 
 # -----------------------------------------------------------------------------
-# Ports
+# Block ports
 # -----------------------------------------------------------------------------
-# The same budget holds at the block ports and at the ports of a unit laid
-# out alone, counted from the edge of the port clock.
-set data_inputs [all_inputs -no_clocks]
+# A port whose name is one of the block's own keeps the budget above, counted
+# from the edge of the port clock, whether it sits on the block or on a unit
+# laid out alone.
+set block_port_names {rst_n irq s_axis_* m_axis_* s_axil_* m_axi_*}
 
-set_driving_cell -lib_cell $driving_cell $data_inputs
+proc is_block_port {port names} {
+  set name [get_full_name $port]
+  foreach pattern $names {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+set block_inputs  {}
+set block_outputs {}
+set unit_inputs   {}
+set unit_outputs  {}
+foreach port [all_inputs -no_clocks] {
+  if {[is_block_port $port $block_port_names]} {
+    lappend block_inputs $port
+  } else {
+    lappend unit_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {[is_block_port $port $block_port_names]} {
+    lappend block_outputs $port
+  } else {
+    lappend unit_outputs $port
+  }
+}
+
+set_driving_cell -lib_cell $driving_cell [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
 
-set_input_delay  -clock clk_port -max $input_max  $data_inputs
-set_input_delay  -clock clk_port -min $input_min  $data_inputs
-set_output_delay -clock clk_port -max $output_max [all_outputs]
-set_output_delay -clock clk_port -min $output_min [all_outputs]
+if {[llength $block_inputs] > 0} {
+  set_input_delay  -clock clk_port -max $input_max  $block_inputs
+  set_input_delay  -clock clk_port -min $input_min  $block_inputs
+}
+if {[llength $block_outputs] > 0} {
+  set_output_delay -clock clk_port -max $output_max $block_outputs
+  set_output_delay -clock clk_port -min $output_min $block_outputs
+}
+
+# -----------------------------------------------------------------------------
+# Unit ports
+# -----------------------------------------------------------------------------
+# A net between two units crosses the boundary at one time in the cycle, after
+# the port clock edge. The source must deliver by that time and the sink gets
+# the rest of the period, so the two layouts together never claim more than
+# one period. Both take the net's crossing time from the same port name, which
+# sre_top keeps equal on both sides of every unit-to-unit net. For hold, the
+# source promises no change before the edge and the sink assumes none, so the
+# hold requirement lies wholly with the sink.
+#
+# A few nets pass through one unit in gates only. They cross into that unit
+# early and out of it late, which leaves the unit a window of its own.
+set crossing_time [expr {$clk_period / 2}]
+set crossing_exceptions {
+  exp_maint_*  700  "export into the epoch manager's maintenance mux"
+  config_hold  700  "epoch manager into the CSR write decode"
+  export_busy  700  "export into the CSR write decode"
+  maint_*     1100  "maintenance mux to the heavy and light RAM ports"
+  swap_cmd    1100  "CSR write decode to the epoch manager"
+  ring_reset  1100  "CSR write decode to the export"
+}
+
+proc crossing_of {port default exceptions} {
+  set name [get_full_name $port]
+  foreach {pattern time reason} $exceptions {
+    if {[string match $pattern $name]} {
+      return $time
+    }
+  }
+  return $default
+}
+
+foreach port $unit_inputs {
+  set crossing [crossing_of $port $crossing_time $crossing_exceptions]
+  set_input_delay  -clock clk_port -max $crossing $port
+  set_input_delay  -clock clk_port -min 0 $port
+}
+foreach port $unit_outputs {
+  set crossing [crossing_of $port $crossing_time $crossing_exceptions]
+  set_output_delay -clock clk_port -max [expr {$clk_period - $crossing}] $port
+  set_output_delay -clock clk_port -min 0 $port
+}
 
 # -----------------------------------------------------------------------------
 # Reset
