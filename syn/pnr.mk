@@ -38,8 +38,8 @@ pnr_tiles_sre_top   := $(shell echo $$(( $(pnr_tiles_sre_heavy) + $(pnr_tiles_sr
                          $(pnr_tiles_sre_export) )))
 pnr_tiles            = $(or $(pnr_tiles_$(1)),0)
 
-# units that pass rst_n through one gate to a ready port
-PNR_RESET_READY := sre_ingress sre_csr sre_top
+# units that pass rst_n through one gate to a ready or valid port
+PNR_RESET_READY := sre_ingress sre_query sre_export sre_csr sre_top
 
 pnr_flow_in    = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(2) \

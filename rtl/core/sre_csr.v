@@ -708,16 +708,16 @@ module sre_csr #(
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  // rst_n gates the readies so that no transfer is taken in the first reset
-  // cycle, before the flops have been cleared.
+  // rst_n gates the readies and valids so that no transfer is taken or offered
+  // in the first reset cycle, before the flops have been cleared.
   assign s_axil_awready      = rst_n && awready_reg;
   assign s_axil_wready       = rst_n && wready_reg;
   assign s_axil_bresp        = bresp_reg;
-  assign s_axil_bvalid       = bvalid_reg;
+  assign s_axil_bvalid       = rst_n && bvalid_reg;
   assign s_axil_arready      = rst_n && arready_reg;
   assign s_axil_rdata        = rdata_reg;
   assign s_axil_rresp        = rresp_reg;
-  assign s_axil_rvalid       = rvalid_reg;
+  assign s_axil_rvalid       = rst_n && rvalid_reg;
 
   assign swap_cmd            = write_ok && write_ctrl && write_data_reg[`SRE_CTRL_SWAP_BIT];
   assign armed               = armed_reg;

@@ -511,6 +511,10 @@ module sre_export #(
   wire resp_valid;
   wire resp_error;
   wire writer_idle;
+  wire writer_aw_valid;
+  wire writer_w_last;
+  wire writer_w_valid;
+  wire writer_b_ready;
 
   sre_export_writer #(
       .STREAMS        (STREAMS),
@@ -540,18 +544,26 @@ module sre_export #(
       .m_axi_awlock (m_axi_awlock),
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot (m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(writer_aw_valid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wlast  (writer_w_last),
+      .m_axi_wvalid (writer_w_valid),
       .m_axi_wready (m_axi_wready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready)
+      .m_axi_bready (writer_b_ready)
   );
+
+  // The reset is synchronous, so a valid flop still holds its old value in the
+  // first cycle of a reset. The gate keeps each handshake low through the
+  // whole reset, as AXI requires.
+  assign m_axi_awvalid = rst_n && writer_aw_valid;
+  assign m_axi_wlast   = rst_n && writer_w_last;
+  assign m_axi_wvalid  = rst_n && writer_w_valid;
+  assign m_axi_bready  = rst_n && writer_b_ready;
 
   // ---------------------------------------------------------------------------
   // Control

@@ -86,6 +86,7 @@ module sre_query (
   wire                            fifo_ready;
   wire [$clog2(RSP_FIFO_DEPTH):0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                            rsp_valid;
 
   sre_fifo #(
       .WIDTH(PAYLOAD_W),
@@ -96,7 +97,7 @@ module sre_query (
       .s_valid(qres_valid),
       .s_ready(fifo_ready),
       .s_data (push_payload),
-      .m_valid(m_axis_rsp_tvalid),
+      .m_valid(rsp_valid),
       .m_ready(m_axis_rsp_tready),
       .m_data (pop_payload),
       .count  (fifo_count)
@@ -117,6 +118,8 @@ module sre_query (
     pop_payload[PL_TAG_LSB+:TAG_W]
   };
 
+  // low from the first cycle of a reset
+  assign m_axis_rsp_tvalid = rst_n && rsp_valid;
   assign rsp_credit_return = m_axis_rsp_tvalid && m_axis_rsp_tready;
 
 endmodule

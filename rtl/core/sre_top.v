@@ -111,15 +111,6 @@ module sre_top #(
   wire [                     `SRE_TOTAL_W-1:0] closed_filtered;
   wire [                     `SRE_BYTES_W-1:0] closed_bytes;
 
-  // handshakes ahead of the reset gate
-  wire                                         query_rsp_valid;
-  wire                                         export_aw_valid;
-  wire                                         export_w_valid;
-  wire                                         export_w_last;
-  wire                                         export_b_ready;
-  wire                                         csr_b_valid;
-  wire                                         csr_r_valid;
-
   // shadow configuration
   wire                                         swap_cmd;
   wire                                         armed;
@@ -431,7 +422,7 @@ module sre_top #(
       .qres_light_min   (qres_light_min),
       .bank_epoch       (bank_epoch),
       .bank_generation  (bank_generation),
-      .m_axis_rsp_tvalid(query_rsp_valid),
+      .m_axis_rsp_tvalid(m_axis_rsp_tvalid),
       .m_axis_rsp_tready(m_axis_rsp_tready),
       .m_axis_rsp_tdata (m_axis_rsp_tdata),
       .rsp_credit_return(rsp_credit_return)
@@ -561,17 +552,17 @@ module sre_top #(
       .m_axi_awlock         (m_axi_awlock),
       .m_axi_awcache        (m_axi_awcache),
       .m_axi_awprot         (m_axi_awprot),
-      .m_axi_awvalid        (export_aw_valid),
+      .m_axi_awvalid        (m_axi_awvalid),
       .m_axi_awready        (m_axi_awready),
       .m_axi_wdata          (m_axi_wdata),
       .m_axi_wstrb          (m_axi_wstrb),
-      .m_axi_wlast          (export_w_last),
-      .m_axi_wvalid         (export_w_valid),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_wvalid         (m_axi_wvalid),
       .m_axi_wready         (m_axi_wready),
       .m_axi_bid            (m_axi_bid),
       .m_axi_bresp          (m_axi_bresp),
       .m_axi_bvalid         (m_axi_bvalid),
-      .m_axi_bready         (export_b_ready),
+      .m_axi_bready         (m_axi_bready),
       .ev_export_done       (ev_export_done),
       .ev_data_error        (ev_data_error),
       .ev_comp_error        (ev_comp_error),
@@ -601,7 +592,7 @@ module sre_top #(
       .s_axil_wvalid      (s_axil_wvalid),
       .s_axil_wready      (s_axil_wready),
       .s_axil_bresp       (s_axil_bresp),
-      .s_axil_bvalid      (csr_b_valid),
+      .s_axil_bvalid      (s_axil_bvalid),
       .s_axil_bready      (s_axil_bready),
       .s_axil_araddr      (s_axil_araddr),
       .s_axil_arprot      (s_axil_arprot),
@@ -609,7 +600,7 @@ module sre_top #(
       .s_axil_arready     (s_axil_arready),
       .s_axil_rdata       (s_axil_rdata),
       .s_axil_rresp       (s_axil_rresp),
-      .s_axil_rvalid      (csr_r_valid),
+      .s_axil_rvalid      (s_axil_rvalid),
       .s_axil_rready      (s_axil_rready),
       .swap_cmd           (swap_cmd),
       .armed              (armed),
@@ -666,19 +657,5 @@ module sre_top #(
       .stat_export_error  (stat_export_error),
       .irq                (irq)
   );
-
-  // ---------------------------------------------------------------------------
-  // Handshakes in reset
-  // ---------------------------------------------------------------------------
-  // The reset is synchronous, so a valid or ready flop still holds its old
-  // value in the first cycle of a reset. Each is gated with rst_n to keep it
-  // low through the whole reset, as AXI requires.
-  assign m_axis_rsp_tvalid = rst_n && query_rsp_valid;
-  assign m_axi_awvalid     = rst_n && export_aw_valid;
-  assign m_axi_wvalid      = rst_n && export_w_valid;
-  assign m_axi_wlast       = rst_n && export_w_last;
-  assign m_axi_bready      = rst_n && export_b_ready;
-  assign s_axil_bvalid     = rst_n && csr_b_valid;
-  assign s_axil_rvalid     = rst_n && csr_r_valid;
 
 endmodule
