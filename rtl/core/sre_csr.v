@@ -367,6 +367,7 @@ module sre_csr #(
   // Control and shadow configuration
   // ---------------------------------------------------------------------------
   reg                     armed_next;
+  wire                    armed_read;
   reg [`SRE_LAMBDA_W-1:0] write_lambda_log2;
 
   // An arm write wins over arm_clear in the same cycle, since the commit that
@@ -381,6 +382,10 @@ module sre_csr #(
       armed_next = 1'b0;
     end
   end
+
+  // The generation moves at the start of the commit cycle, but arm_clear
+  // clears the flop only at its end, so a read in that cycle masks the bit.
+  assign armed_read = armed_reg && !arm_clear;
 
   always @(*) begin
     write_lambda_log2 = write_data_reg[`SRE_CFG_LAMBDA_LSB+:`SRE_LAMBDA_W];
@@ -599,7 +604,7 @@ module sre_csr #(
       `SRE_REG_ID: read_data = `SRE_ID_VALUE;
       `SRE_REG_VERSION: read_data = `SRE_VERSION_VALUE;
       `SRE_REG_CTRL: begin
-        read_data[`SRE_CTRL_ARM_BIT]       = armed_reg;
+        read_data[`SRE_CTRL_ARM_BIT]       = armed_read;
         read_data[`SRE_CTRL_EXPORT_EN_BIT] = export_enable_reg;
         read_data[`SRE_CTRL_LIGHT_EN_BIT]  = light_enable_reg;
       end
@@ -608,7 +613,7 @@ module sre_csr #(
         read_data[`SRE_STAT_BANK_BIT]            = active_bank;
         read_data[`SRE_STAT_PENDING_BIT]         = swap_pending;
         read_data[`SRE_STAT_BUSY_BIT]            = export_busy;
-        read_data[`SRE_STAT_ARMED_BIT]           = armed_reg;
+        read_data[`SRE_STAT_ARMED_BIT]           = armed_read;
         read_data[`SRE_STAT_WAITING_BIT]         = export_waiting;
         read_data[`SRE_STAT_GEN_LSB+:`SRE_GEN_W] = generation;
       end
