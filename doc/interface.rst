@@ -127,7 +127,7 @@ Hash columns                ``T`` log2 ``B`` + 2 log2 ``C``  76
 Matrix words                4 per hash column                304
 Heavy area of a slot        32 ``T B`` bytes                 256 KiB
 Light area of a slot        2 ``C`` bytes                    128 KiB
-Initialization              ``C`` / 8 cycles plus a few      8,192 plus a few
+Initialization              ``C`` / 8 cycles                 8,192
 ==========================  ===============================  ================
 
 The ports, the record, query and response formats, the bucket word and the
@@ -210,7 +210,7 @@ evaluated after every record accepted in an earlier cycle and before every
 record accepted in a later cycle. A record and a query accepted in the same
 cycle are ordered record first.
 
-``s_axis_qry_tready`` is high only when all of the following hold:
+``s_axis_qry_tready`` is high exactly when all of the following hold:
 
 - Initialization has ended (section 9.1).
 - At least 16 cycles separate this handshake from the previous query
@@ -439,7 +439,9 @@ Bits       Field         Description
 =========  ============  ========================================================
 
 The response FIFO holds four responses, one per credit, so a query never waits
-for room after its handshake.
+for room after its handshake. The response of a query accepted in cycle ``t``
+is offered by cycle ``t + 16``, or as soon as the responses ahead of it have
+left.
 
 9. Epochs
 =========
@@ -455,12 +457,12 @@ commit can therefore belong to either epoch.
 ------------------
 
 Reset clears all control state but not the RAM contents. The block then clears
-both banks, one light word per row and cycle, which takes ``C`` / 8 cycles
-(8,192 at the default size) plus a few cycles of start-up. Until it
-ends, ``s_axis_rec_tready`` and ``s_axis_qry_tready`` stay low, the ready bit of
-the status register reads zero, and no export runs. The AXI4-Lite slave
-takes an access presented in the first cycle after reset in the second
-(section 11). A swap command issued during initialization waits like a
+both banks, one light word per row and cycle. Counting the first cycle with
+``rst_n`` high as cycle 0, initialization ends in cycle ``C`` / 8 (8,192 at the
+default size), and ``s_axis_rec_tready`` and ``s_axis_qry_tready`` are high from
+that cycle. Until then both stay low, the ready bit of the status register
+reads zero, and no export runs. The AXI4-Lite slave takes an access presented
+in the first cycle after reset in the second (section 11). A swap command issued during initialization waits like a
 deferred swap (section 9.2) and commits two cycles after initialization ends.
 
 9.2 Swaps
@@ -484,13 +486,16 @@ that finds the other bank free commits in cycle ``r + 2``. A request in cycle
 ``r + 1`` is absorbed, and a request in the commit cycle belongs to the new
 epoch, whose old bank is never free then. Otherwise the request waits, the
 deferred-swap counter increments once for it, and the swap-pending status bit
-is set. Further requests while one waits are absorbed, neither counted nor
+is set. The bit reads zero from the cycle before the commit of the waiting
+swap. Further requests while one waits are absorbed, neither counted nor
 queued. A waiting swap commits two cycles after the first cycle in which the
 other bank is free. The bank becomes free within 32 cycles after the write
 response of the completion record. A dropped epoch is cleared after its
-hand-over, and its bank becomes free within ``C/8 + 32`` cycles of the
-hand-over. The exact cycle is not fixed by this specification, so whether a
-request that meets it waits and is counted is free.
+drop, and its bank becomes free within ``C/8 + 32`` cycles of the drop, which
+is the hand-over or, for an epoch that waits for a slot, the cycle in which
+export enable is seen clear. The exact cycle is not fixed by this
+specification, so whether a request that meets it waits and is counted is
+free.
 
 At the commit the following happens in one cycle:
 
@@ -503,8 +508,12 @@ At the commit the following happens in one cycle:
   latched in the closed-epoch registers, and the epoch-closed cause is raised.
 - The timer restarts with the active epoch length.
 
-Operations stamped before the commit finish in the old bank. Sixteen cycles
-after the commit the old bank is handed to the export unit (section 10).
+A timer request of the closed epoch that would fall in the commit cycle is
+dropped, because the timer restarts. A register read carried out in the commit
+cycle returns the new epoch number, bank, generation and active
+configuration, and the arm bit of an armed commit reads clear. Operations
+stamped before the commit finish in the old bank. Sixteen cycles after the
+commit the old bank is handed to the export unit (section 10).
 
 9.3 Configuration
 -----------------
@@ -560,7 +569,11 @@ bit:
   the epoch is dropped as above.
 
 The ring is full when the producer index plus one, modulo the slot count,
-equals the consumer index. A slot count below two keeps the ring full.
+equals the consumer index. A slot count below two keeps the ring full. An
+epoch that waits for a slot is claimed within 4 cycles of the CONSUMER write
+that frees one, and dropped within 4 cycles of the CTRL write that clears
+export enable. A claimed export offers its first write within 64 cycles of the
+claim.
 
 The export enable, the light array enable and the ring settings are latched
 when a slot is claimed. Clearing export enable never stops an export that has
@@ -670,6 +683,10 @@ raises the completion-error cause. The bank is still cleared, so the epoch is
 lost and the block keeps running. Every error response increments the
 export-error counter.
 
+The export-done, data-error and completion-error causes, the producer index
+and the failed-completion registers change within 3 cycles of the B handshake
+that raises them.
+
 11. Registers
 =============
 
@@ -756,8 +773,8 @@ Every register resets to zero, except ID, VERSION and GEOMETRY, which are
 constants, and CFG_MODE and ACT_MODE, which reset to 0x30 (the configuration
 of section 9.3). CFG_MODE, CFG_EPOCH_LEN and the matrix words are the shadow
 registers. A λ log2 field written below 1 is stored as 1 and one above 5 is
-stored as 5. A write to CONSUMER with a value not below the slot count is
-ignored and answered with SLVERR.
+stored as 5. A write to CONSUMER whose 32-bit value is not below the slot
+count is ignored and answered with SLVERR.
 
 11.2 Control
 ------------
@@ -785,7 +802,9 @@ Bits     Name            Description
 0        ready           Initialization has ended
 1        bank            Active bank
 2        pending         A swap request waits
-3        busy            The export unit holds an epoch (waiting, exporting or dropping)
+3        busy            The export unit holds an epoch (waiting, exporting or dropping).
+                         It clears in the cycle before the bank becomes free (section
+                         9.2).
 4        armed           Arm bit
 5        waiting         An epoch waits for a free slot
 31:16    generation      Active configuration generation
@@ -803,7 +822,9 @@ are listed in the following table.
 =====  ==================  ===========================================================
 Bit    Cause               Raised when
 =====  ==================  ===========================================================
-0      epoch_closed        A swap commits
+0      epoch_closed        A swap commits. For a commit in cycle ``c`` the bit reads set
+                           from ``c + 1``, so ``irq`` rises in ``c + 2`` when it is
+                           enabled.
 1      export_done         A completion record got OKAY
 2      data_error          A data burst got SLVERR or DECERR
 3      comp_error          A completion record got SLVERR or DECERR
@@ -816,7 +837,10 @@ Each counter is 48 bits wide, counts from reset and wraps. Counter ``n`` has its
 low word at 0x100 + 8n and its high word (bits 47:32) at 0x104 + 8n. A read of
 the low word latches the high word of the same counter, and a read of the high
 word returns the latched value, so software reads low word first. Each counter
-has a latch of its own. The counters are listed in the following table.
+has a latch of its own. A read includes every event of a record or query
+accepted at least 16 cycles before the cycle in which it is carried out, and
+every deferred swap, export, drop and export error at least 4 cycles before.
+The counters are listed in the following table.
 
 ===  ==================  ============================================================
 n    Counter             Counts

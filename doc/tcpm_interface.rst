@@ -370,7 +370,9 @@ cycle is the number of events written in earlier cycles minus the number
 transferred on ``m_axis_evt`` in earlier cycles. An event offered when the
 fill level equals ``EVT_DEPTH`` is dropped and counted. With the FIFO empty
 and ``m_axis_evt_tready`` high, the event is on ``m_axis_evt`` in cycle
-``a + 11``, so the latency from record to event is 11 cycles. Events leave at
+``a + 11``, so the latency from record to event is 11 cycles. An event written
+to the FIFO in cycle ``w`` is on ``m_axis_evt`` from cycle ``w + 3``, or from the
+cycle after the event ahead of it leaves, whichever is later. Events leave at
 one per cycle. The record port never waits for the event port.
 
 8. Segment Tracker
