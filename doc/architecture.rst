@@ -328,17 +328,46 @@ W3 at the end of ``c + 12``, well within SRE_DRAIN_CYCLES (16).
 ===================
 
 The block is laid out unit by unit, and the ports of a unit stand in for its
-neighbours. A neighbouring source or sink sits as deep in the same balanced
-clock tree as the unit's own flops. The port delays of a unit layout are
-therefore referenced to a virtual clock whose source latency equals the clock
-insertion delay measured at the unit's flops. The latency applies to inputs
-and outputs alike, so an output takes the hold requirement that an input
-loses. The delay budget is the same as at the ports of the whole block, which
-face logic of an unknown clock tree and keep a latency of zero.
+neighbours. The block is assumed to get one balanced clock tree, in which the
+earliest register leaves of every unit sit at the same insertion delay. The
+port delays of a unit layout are therefore referenced to a virtual clock
+whose source latency equals the least clock insertion delay measured at the
+unit's own flops, so a neighbouring flop launches no earlier than the unit's
+earliest flop.
+
+Ports named like the ports of the whole block (``rst_n``, ``irq``,
+``s_axis_*``, ``m_axis_*``, ``s_axil_*`` and ``m_axi_*``) keep the budget of
+the block ports. Every other port carries a unit-to-unit net, and sre_top
+gives each such net the same port name in its source and its sink. The net
+crosses the boundary at one time in the cycle after the edge of the virtual
+clock. The source must deliver by that time, and the sink takes the rest of
+the period, so the two layouts of a path never claim more than one period
+between them. For hold the source promises no change before the edge and the
+sink assumes none, so the sink carries the whole hold requirement. The
+crossing times are listed in the following table.
+
+==================================  ========  =====================================
+Nets                                Crossing  Reason
+==================================  ========  =====================================
+Every other unit-to-unit net        1,302 ps  Half the period
+``exp_maint_*``                     700 ps    Pass through the epoch manager in
+                                              gates only, to ``maint_*``
+``config_hold``, ``export_busy``    700 ps    Pass through the CSR write decode in
+                                              gates only, to ``swap_cmd`` and
+                                              ``ring_reset``
+``maint_*``                         1,100 ps  Out of the epoch manager's mux
+``swap_cmd``, ``ring_reset``        1,100 ps  Out of the CSR write decode
+==================================  ========  =====================================
+
+A net that passes through a unit in gates only thus leaves that unit 400 ps
+of its own. The pass-through nets were found by tracing every input of each
+unit through combinational cells to its outputs. sre_top holds no logic, so
+every gate of a path sits in one unit layout or another, the rst_n gates of
+the ready and valid outputs included.
 
 One SDC serves the WC and BC corners, so each unit has one latency, the
-least insertion delay of its flops at BC. At WC the flops sit deeper than
-that figure, which eases the setup of input paths and the hold of output
-paths there by the difference. The SDC holds the figure of every unit with the
-clock tree run that measured it, and ``make pnr-insertion UNIT=<unit>``
+least insertion delay of its flops at BC. At WC the flops sit 55 to 121 ps
+deeper than that figure, by an amount that differs between units, which
+the crossing times do not cover. The SDC holds the figure of every unit with
+the clock tree run that measured it, and ``make pnr-insertion UNIT=<unit>``
 measures it again.

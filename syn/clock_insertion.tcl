@@ -38,8 +38,8 @@ if {[llength $leaves] == 0} {
 # report_arrival is the only command that gives the arrival of one pin at one
 # corner, so its line for the rising clock edge is read back. The least and
 # the median are taken from the early arrival of each leaf and the greatest
-# from its late arrival, which are the values that a hold check at an input
-# and at an output would see.
+# from its late arrival. The least at BC is the port clock latency of the SDC,
+# and the greatest bounds the capture edge that an input hold check sees.
 proc median {values} {
   set sorted [lsort -real $values]
   set count [llength $sorted]
