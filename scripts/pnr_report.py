@@ -84,7 +84,14 @@ def layout_check(work):
         if not found:
             raise ReportError(f"{path} has a reset path line it cannot read: {rest}")
         reset[corner] = [float(value) / 1000.0 for value in found.groups()]
-    return corners, [int(value) for value in nets], cells, die, reset
+    leaves = {}
+    for corner in CORNERS:
+        if re.search(rf"^leaves {corner} unread ", text, re.MULTILINE):
+            raise ReportError(f"{path} could not read a leaf arrival at {corner}")
+        found = match_lines(text, rf"^leaves {corner}\s+count (\d+) least {number}\s*$",
+                            path, f"leaf insertion line of corner {corner}")[-1]
+        leaves[corner] = (int(found[0]), float(found[1]))
+    return corners, [int(value) for value in nets], cells, die, reset, leaves
 
 
 def port_latency(work):
@@ -106,7 +113,7 @@ def final_report(work, reset_ready):
     read(work / "logs" / PLATFORM_PATH / "6_report.log")
     latency_clock, latencies = port_latency(work)
     drc = route_drc(work)
-    corners, (signal_nets, routed_nets), cells, die, reset = layout_check(work)
+    corners, (signal_nets, routed_nets), cells, die, reset, leaves = layout_check(work)
 
     # a unit whose ports are not gated with rst_n has no such path to time
     if reset_ready:
@@ -116,6 +123,10 @@ def final_report(work, reset_ready):
         reset = {corner: timing for corner, timing in reset.items() if timing is not None}
     failures = [f"rst_n to ready not timed at {corner}"
                 for corner, timing in reset.items() if timing is None]
+    # the port clock must not launch later than the earliest leaf at BC
+    if leaves["BC"][1] < max(latencies):
+        failures.append(f"least BC leaf insertion {leaves['BC'][1]:.1f} ps below the "
+                        f"port clock latency {max(latencies):.1f} ps")
     if routed_nets != signal_nets:
         failures.append(f"{signal_nets - routed_nets} nets unrouted")
     if drc != 0:
@@ -129,6 +140,8 @@ def final_report(work, reset_ready):
     print(f"Unit               {work.name}")
     print(f"Port clock latency {' / '.join(f'{value:.1f}' for value in latencies)} ps "
           f"({latency_clock})")
+    print(f"Least leaf         {' / '.join(f'{leaves[corner][1]:.1f}' for corner in CORNERS)} ps "
+          f"({' / '.join(CORNERS)}, {leaves['BC'][0]} leaves)")
     print(f"Routed nets        {routed_nets} of {signal_nets}")
     print(f"DRC violations     {drc}")
     print("Corner             setup WNS  setup TNS   hold WNS   hold TNS (ns)")

@@ -68,15 +68,24 @@ if {$port_latency eq ""} {
   error "constraints.sdc: no port clock latency for $design, measure it with make pnr-insertion UNIT=$design"
 }
 
+# The figure is taken 10 ps below the measured one, because placement and
+# routing move the leaves by a few ps from the clock tree run that measured
+# it. The layout check fails when a final least leaf falls below the figure.
+set latency_guard 10
+if {$port_latency > 0} {
+  set port_latency [expr {$port_latency - $latency_guard}]
+}
+
 create_clock -name clk_port -period $clk_period
 set_clock_latency -source $port_latency [get_clocks clk_port]
 
 # -----------------------------------------------------------------------------
 # Block ports
 # -----------------------------------------------------------------------------
-# A port whose name is one of the block's own keeps the budget above, counted
-# from the edge of the port clock, whether it sits on the block or on a unit
-# laid out alone.
+# A port whose name is one of the block's own keeps the budget above, whether
+# it sits on the block or on a unit laid out alone. It is counted from the
+# clock edge at the block's earliest register leaves, which is the port clock
+# of a unit and the ideal clock of a whole block.
 set block_port_names {rst_n irq s_axis_* m_axis_* s_axil_* m_axi_*}
 
 proc is_block_port {port names} {
@@ -124,23 +133,30 @@ if {[llength $block_outputs] > 0} {
 # Unit ports
 # -----------------------------------------------------------------------------
 # A net between two units crosses the boundary at one time in the cycle, after
-# the port clock edge. The source must deliver by that time and the sink gets
-# the rest of the period, so the two layouts together never claim more than
-# one period. Both take the net's crossing time from the same port name, which
-# sre_top keeps equal on both sides of every unit-to-unit net. For hold, the
-# source promises no change before the edge and the sink assumes none, so the
-# hold requirement lies wholly with the sink.
+# the port clock edge. The source must deliver by that time less the margin,
+# and the sink assumes arrival at that time plus the margin, so the two layouts
+# of a path leave twice the margin of every period unclaimed. It covers the
+# top-level wire between the units and the leaves of the units, which the tree
+# aligns at one corner only. Both layouts take the net's crossing time from the
+# same port name, which sre_top keeps equal on both sides of every
+# unit-to-unit net.
+#
+# For hold, the source keeps its data until the hold promise after the edge,
+# which a flop's clock-to-output delay gives at BC, and the sink assumes
+# exactly that, so the two minimum delays sum to zero.
 #
 # A few nets pass through one unit in gates only. They cross into that unit
 # early and out of it late, which leaves the unit a window of its own.
-set crossing_time [expr {$clk_period / 2}]
+set crossing_time   [expr {$clk_period / 2}]
+set crossing_margin 100
+set hold_promise    40
 set crossing_exceptions {
-  exp_maint_*  700  "export into the epoch manager's maintenance mux"
-  config_hold  700  "epoch manager into the CSR write decode"
-  export_busy  700  "export into the CSR write decode"
-  maint_*     1100  "maintenance mux to the heavy and light RAM ports"
-  swap_cmd    1100  "CSR write decode to the epoch manager"
-  ring_reset  1100  "CSR write decode to the export"
+  exp_maint_*   600  "export into the epoch manager's maintenance mux"
+  config_hold   600  "epoch manager into the CSR write decode"
+  export_busy   600  "export into the CSR write decode"
+  maint_*      1300  "maintenance mux to the heavy and light RAM ports"
+  swap_cmd     1300  "CSR write decode to the epoch manager"
+  ring_reset   1300  "CSR write decode to the export"
 }
 
 proc crossing_of {port default exceptions} {
@@ -155,13 +171,13 @@ proc crossing_of {port default exceptions} {
 
 foreach port $unit_inputs {
   set crossing [crossing_of $port $crossing_time $crossing_exceptions]
-  set_input_delay  -clock clk_port -max $crossing $port
-  set_input_delay  -clock clk_port -min 0 $port
+  set_input_delay  -clock clk_port -max [expr {$crossing + $crossing_margin}] $port
+  set_input_delay  -clock clk_port -min $hold_promise $port
 }
 foreach port $unit_outputs {
   set crossing [crossing_of $port $crossing_time $crossing_exceptions]
-  set_output_delay -clock clk_port -max [expr {$clk_period - $crossing}] $port
-  set_output_delay -clock clk_port -min 0 $port
+  set_output_delay -clock clk_port -max [expr {$clk_period - $crossing + $crossing_margin}] $port
+  set_output_delay -clock clk_port -min [expr {-$hold_promise}] $port
 }
 
 # -----------------------------------------------------------------------------

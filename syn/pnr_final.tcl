@@ -24,7 +24,7 @@ foreach corner $::env(CORNERS) {
 set reset_port [get_ports -quiet rst_n]
 set ready_ports [get_ports -quiet {s_axis_rec_tready s_axis_qry_tready s_axil_awready
   s_axil_wready s_axil_arready s_axil_bvalid s_axil_rvalid m_axis_rsp_tvalid m_axi_awvalid
-  m_axi_wvalid m_axi_bready}]
+  m_axi_wvalid m_axi_wlast m_axi_bready}]
 if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
   foreach corner $::env(CORNERS) {
     set path [lindex [find_timing_paths -from $reset_port -to $ready_ports \
@@ -36,6 +36,39 @@ if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
       puts $report [format "reset_to_ready %-3s arrival %8.2f slack %8.2f" $corner \
         $arrival [get_property $path slack]]
     }
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Least leaf insertion per corner
+# -----------------------------------------------------------------------------
+# The port clock latency of the SDC must not exceed the least insertion delay
+# of the register leaves, or every input hold check is optimistic by the
+# difference. report_arrival is read back as in clock_insertion.tcl.
+set leaf_number {-?[0-9]+(?:\.[0-9]+)?}
+foreach corner $::env(CORNERS) {
+  set least ""
+  set count 0
+  foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
+    set inst [get_cells -of_objects $pin]
+    if {[get_property $inst is_memory] || [get_property $inst is_macro]} {
+      continue
+    }
+    sta::redirect_string_begin
+    report_arrival -scene $corner -digits 2 $pin
+    set text [sta::redirect_string_end]
+    if {![regexp -line "^\\(clk \\^\\) r ($leaf_number):$leaf_number " $text -> early]} {
+      puts $report "leaves $corner unread [get_full_name $pin]"
+      set least ""
+      break
+    }
+    incr count
+    if {$least eq "" || $early < $least} {
+      set least $early
+    }
+  }
+  if {$least ne ""} {
+    puts $report [format "leaves %-3s count %d least %.2f" $corner $count $least]
   }
 }
 
