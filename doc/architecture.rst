@@ -331,43 +331,46 @@ The block is laid out unit by unit, and the ports of a unit stand in for its
 neighbours. The block is assumed to get one balanced clock tree, in which the
 earliest register leaves of every unit sit at the same insertion delay. The
 port delays of a unit layout are therefore referenced to a virtual clock
-whose source latency equals the least clock insertion delay measured at the
-unit's own flops, so a neighbouring flop launches no earlier than the unit's
-earliest flop.
+whose source latency is the least clock insertion delay measured at the
+unit's own flops, less 10 ps, so a neighbouring flop launches no earlier than
+the unit's earliest flop. The layout check fails when the least leaf of the
+final layout at BC falls below that latency.
 
 Ports named like the ports of the whole block (``rst_n``, ``irq``,
 ``s_axis_*``, ``m_axis_*``, ``s_axil_*`` and ``m_axi_*``) keep the budget of
-the block ports. Every other port carries a unit-to-unit net, and sre_top
-gives each such net the same port name in its source and its sink. The net
-crosses the boundary at one time in the cycle after the edge of the virtual
-clock. The source must deliver by that time, and the sink takes the rest of
-the period, so the two layouts of a path never claim more than one period
-between them. For hold the source promises no change before the edge and the
-sink assumes none, so the sink carries the whole hold requirement. The
-crossing times are listed in the following table.
+the block ports, counted from the clock edge at the block's earliest register
+leaves. Every other port carries a unit-to-unit net, and sre_top gives each
+such net the same port name in its source and its sink.
+
+A unit-to-unit net crosses the boundary at one time in the cycle. The source
+must deliver 100 ps before that time and the sink assumes arrival 100 ps
+after it, so the two layouts of a path leave 200 ps of the period for the
+top-level wire and for the leaves of the units, which the tree can align at
+one corner only. For hold the source keeps its data 40 ps past the edge,
+which a flop's clock-to-output delay gives at BC, and the sink assumes
+exactly that. The crossing times are listed in the following table.
 
 ==================================  ========  =====================================
 Nets                                Crossing  Reason
 ==================================  ========  =====================================
 Every other unit-to-unit net        1,302 ps  Half the period
-``exp_maint_*``                     700 ps    Pass through the epoch manager in
+``exp_maint_*``                     600 ps    Pass through the epoch manager in
                                               gates only, to ``maint_*``
-``config_hold``, ``export_busy``    700 ps    Pass through the CSR write decode in
+``config_hold``, ``export_busy``    600 ps    Pass through the CSR write decode in
                                               gates only, to ``swap_cmd`` and
                                               ``ring_reset``
-``maint_*``                         1,100 ps  Out of the epoch manager's mux
-``swap_cmd``, ``ring_reset``        1,100 ps  Out of the CSR write decode
+``maint_*``                         1,300 ps  Out of the epoch manager's mux
+``swap_cmd``, ``ring_reset``        1,300 ps  Out of the CSR write decode
 ==================================  ========  =====================================
 
-A net that passes through a unit in gates only thus leaves that unit 400 ps
+A net that passes through a unit in gates only thus leaves that unit 500 ps
 of its own. The pass-through nets were found by tracing every input of each
 unit through combinational cells to its outputs. sre_top holds no logic, so
-every gate of a path sits in one unit layout or another, the rst_n gates of
-the ready and valid outputs included.
+every gate of a path sits in one unit layout or another, the ``rst_n`` gates
+of the ready and valid outputs included.
 
-One SDC serves the WC and BC corners, so each unit has one latency, the
-least insertion delay of its flops at BC. At WC the flops sit 55 to 121 ps
-deeper than that figure, by an amount that differs between units, which
-the crossing times do not cover. The SDC holds the figure of every unit with
-the clock tree run that measured it, and ``make pnr-insertion UNIT=<unit>``
-measures it again.
+One SDC serves the WC and BC corners, so each unit has one latency, taken
+from its leaves at BC. At WC the leaves sit 55 to 121 ps deeper than that
+figure, which makes the input hold checks at WC pessimistic by the
+difference. The SDC holds the figure of every unit with the clock tree run
+that measured it, and ``make pnr-insertion UNIT=<unit>`` measures it again.

@@ -288,7 +288,8 @@ wrongly. The findings are listed in the following table.
        stay high in the first cycle of the reset, which AXI forbids. The
        same holds for the other valids and ``m_axi_bready``.
      - Serious
-     - Every valid and ready output is gated with ``rst_n`` in sre_top.
+     - Every valid and ready output is gated with ``rst_n`` in the unit that
+       drives it.
      - Assertion ``a_valid_low_in_reset`` and cover
        ``c_reset_under_valid`` in the top checker, hit by
        ``reset_mid_traffic`` and ``first_cycle``.
@@ -502,7 +503,87 @@ Two changes to the plan of the sketch were reviewed together with the plan
 of the TCP monitor, from the requirements and the plans alone, by a reviewer
 who had no part in them. The changes hold both copies of the matrices in the
 hash unit behind a 32-bit register port and reference the port delays of
-each unit layout to the clock insertion delay of that unit. The unit port
-budget was recomputed and held, and neither change raised a finding. The LT
-stage and the W3 window entry of the light unit came later, from review
-finding RR-4, and have had no review of their own.
+each unit layout to the clock insertion delay of that unit. Neither change
+raised a finding. The port budget of that change did not compose across a
+unit boundary and was replaced (section 8). The LT stage and the W3 window
+entry of the light unit came later, from review finding RR-4, and have had no
+review of their own.
+
+8. Review of the Unit Port Budget
+=================================
+
+The port budget of the unit layouts was found not to compose, and its
+replacement, the crossing times of the Sunrise-ES Microarchitecture (section
+5), was reviewed by a reviewer who had no part in it and got the
+requirements, the SDC, the flow configuration and the ports of every unit.
+The reviewer measured delays in OpenSTA and hold slack on a layout in
+progress. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - UB-1
+     - ``hash_bits_reg`` in sre_hash drives ``hs_heavy_index`` through the
+       2:1 mux of sre_heavy_store to the read address pins of the heavy tiles,
+       which have a 50 ps hold time at BC. The heavy layout assumed the data
+       changes 150 ps after the edge and the hash layout promised only
+       -50 ps, so the path kept about 115 ps of hold slack in the heavy
+       layout and close to none in the block. For setup, both layouts of a
+       path could each use 2,084 ps of the 2,604 ps period.
+     - Serious
+     - Every unit-to-unit net crosses at one time in the cycle, which bounds
+       the source and the sink for setup, and the minimum delays of both
+       sides sum to zero.
+     - ``make pnr`` of every unit.
+   * - UB-2
+     - The tree can align the earliest leaves of all units at one corner
+       only. With the tree aligned at WC, csr's leaves sit 54 ps and export's
+       121 ps deeper than their BC figures, so a csr output may reach export
+       66 ps after the time export assumes.
+     - Moderate
+     - A margin of 100 ps on each side of every crossing.
+     - ``make pnr`` of every unit.
+   * - UB-3
+     - Source and sink meet at the boundary in the same instant, with no
+       time for the top-level wire. A BUFx2 takes 110 ps into 150 um of wire
+       at SS.
+     - Moderate
+     - The same margin. The port load stays at one pin, so the driver is not
+       sized for the wire.
+     - ``make pnr`` of every unit.
+   * - UB-4
+     - With a minimum input delay of zero against the BC latency, every sink
+       pads its inputs at WC by the depth of its leaves below the BC figure.
+       The light layout took 2,124 hold buffers, 340 of them on input nets.
+     - Moderate
+     - The source promises 40 ps of hold, which a flop's clock-to-output
+       delay gives at BC, and the sink assumes it.
+     - ``make pnr`` of every unit.
+   * - UB-5
+     - The whole block times its ports from the ideal clock and a unit from
+       its earliest leaf, so the two disagree on where a block port's budget
+       starts.
+     - Moderate
+     - Both are stated as the clock edge at the block's earliest register
+       leaves.
+     - The SDC and the Sunrise-ES Microarchitecture (section 5).
+   * - UB-6
+     - The least BC leaf of sre_ingress in a layout was 69.7 ps against the
+       SDC figure of 70 ps, which makes every input hold check optimistic by
+       the difference.
+     - Minor
+     - The SDC takes each figure 10 ps low, and the layout check fails when
+       the least BC leaf of the final layout falls below it.
+     - ``make pnr`` of every unit.
+   * - UB-7
+     - ``m_axi_wlast`` is gated with ``rst_n`` but the layout check did not
+       time it from ``rst_n``.
+     - Minor
+     - The check includes it.
+     - ``make pnr UNIT=sre_export``.
