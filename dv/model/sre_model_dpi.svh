@@ -33,6 +33,10 @@ import "DPI-C" function void sre_model_swap();
 // active epoch number
 import "DPI-C" function int unsigned sre_model_epoch();
 
+// configuration generation and arm bit
+import "DPI-C" function int unsigned sre_model_generation();
+import "DPI-C" function int sre_model_armed();
+
 // completion record of a closed epoch, data_error clear
 import "DPI-C" function void sre_model_epoch_completion(input int unsigned epoch,
                                                         input int light_enable,

@@ -1578,12 +1578,335 @@ class sre_tb_tests_epoch extends sre_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // commit_read
+  // ---------------------------------------------------------------------------
+  // An armed commit increments the generation and clears the arm bit in one
+  // cycle, so a read of STATUS or CTRL carried out in the commit cycle shows
+  // the new generation with the arm bit clear. From the first epoch after
+  // initialization, armed command swaps taken in cycle h commit in h + 4, and
+  // one read per swap is carried out one cycle before, in or one cycle after
+  // the commit. The last of them opens an epoch with the timer on. At its
+  // first timer commit an arm write is carried out in the commit cycle too.
+  // The bit must read back set afterwards and arm the next timer commit,
+  // which then increments the generation again. Expected values come from
+  // the model. irq rises two cycles after each commit and confirms its cycle.
+  // Every epoch but the last is dropped, and each swap waits until the
+  // dropped bank must be free, so none is deferred.
+  localparam int unsigned COMMIT_READ_LENGTH = 12000;
+  localparam longint COMMIT_READ_MARGIN = 200;
+  localparam longint IRQ_RISE = 2;
+
+  // The bank closed at a commit is handed over 16 cycles later and, dropped,
+  // is free within C / 8 + 32 cycles of the hand-over. STATUS.busy clears
+  // one cycle earlier.
+  local task wait_free(longint commit);
+    wait_before(commit + 16 + longint'(env.light_words) + 32 + COMMIT_READ_MARGIN);
+  endtask
+
+  // STATUS of an epoch with no swap waiting and the export unit idle
+  local function int unsigned status_from_model();
+    return status_ready | ((sre_model_epoch() & 1) != 0 ? status_bank : 0) |
+        (sre_model_armed() != 0 ? status_armed : 0) |
+        field_put(sre_model_generation(), status_generation);
+  endfunction
+
+  local function int unsigned ctrl_from_model();
+    return env.ctrl_enables() | (sre_model_armed() != 0 ? ctrl_arm : 0);
+  endfunction
+
+  local function int unsigned from_model(int unsigned address);
+    return address == reg_status ? status_from_model() : ctrl_from_model();
+  endfunction
+
+  local function string register_name(int unsigned address);
+    return address == reg_status ? "STATUS" : "CTRL";
+  endfunction
+
+  local function string describe(int unsigned address, int unsigned value);
+    if (address == reg_status)
+      return $sformatf(
+          "generation %0d, bank %0d, armed %0d",
+          field_get(
+              value, status_generation
+          ),
+          field_get(
+              value, status_bank
+          ),
+          field_get(
+              value, status_armed
+          )
+      );
+    return $sformatf("arm %0d", field_get(value, ctrl_arm));
+  endfunction
+
+  // The model and the mirror of the environment take a commit that closed an
+  // epoch with export disabled.
+  local function void take_commit();
+    int unsigned closed;
+    closed = env.sb.epoch;
+    if (env.armed) begin
+      env.active_key_mode    = env.shadow_key_mode;
+      env.active_count_mode  = env.shadow_count_mode;
+      env.active_lambda_log2 = env.shadow_lambda_log2;
+      env.generation++;
+      env.armed                  = 1'b0;
+      env.epoch_matrix[closed+1] = env.shadow_matrix;
+    end else begin
+      env.epoch_matrix[closed+1] = env.epoch_matrix[closed];
+    end
+    env.sb.swap(env.active_key_mode, env.active_count_mode);
+    env.dropped_expected++;
+    sre_model_epoch_free(closed);
+  endfunction
+
+  // register read aimed so that it is carried out in a given cycle
+  local task read_in(int unsigned address, longint carried, string label,
+                     output int unsigned value);
+    sre_tb_axil_timing_t timing;
+
+    wait_before(carried - 1);
+    env.csr.read_plan(address, axil_plan(), timing);
+    value = timing.data;
+    if (timing.ar != carried - 1)
+      env.fail($sformatf(
+               "%s: %s read taken in cycle %0d, aimed at %0d",
+               label,
+               register_name(
+                   address
+               ),
+               timing.ar,
+               carried - 1
+               ));
+    if (timing.response_valid != timing.ar + 2)
+      env.fail($sformatf(
+               "%s: %s read taken in cycle %0d answered in cycle %0d",
+               label,
+               register_name(
+                   address
+               ),
+               timing.ar,
+               timing.response_valid
+               ));
+    if (timing.resp != 2'b00)
+      env.fail($sformatf("%s: %s read answered %0d", label, register_name(address), timing.resp));
+  endtask
+
+  // Arm write aimed so that it is carried out in a given cycle. It is not
+  // passed to the model, which must take the commit of that cycle first.
+  local task arm_in(longint carried, string label);
+    sre_tb_axil_timing_t timing;
+
+    wait_before(carried - 2);
+    env.csr.write_plan(reg_ctrl, env.ctrl_enables() | ctrl_arm, axil_plan(
+                       AXIL_TOGETHER, 0, 0, 0, 1'b0), timing);
+    if (timing.aw != carried - 2 || timing.w != carried - 2)
+      env.fail($sformatf(
+               "%s: arm write taken in cycles %0d (address) and %0d (data), aimed at %0d",
+               label,
+               timing.aw,
+               timing.w,
+               carried - 2
+               ));
+    if (timing.response_valid != carried + 1)
+      env.fail($sformatf(
+               "%s: arm write taken in cycle %0d answered in cycle %0d",
+               label,
+               carried - 2,
+               timing.response_valid
+               ));
+    if (timing.resp != 2'b00) env.fail($sformatf("%s: arm write answered %0d", label, timing.resp));
+  endtask
+
+  local function void compare(int unsigned address, int unsigned value, int unsigned want,
+                              string label);
+    if (value != want)
+      env.fail($sformatf(
+               "%s: %s reads 0x%08h (%s), expected 0x%08h (%s)",
+               label,
+               register_name(
+                   address
+               ),
+               value,
+               describe(
+                   address, value
+               ),
+               want,
+               describe(
+                   address, want
+               )
+               ));
+  endfunction
+
+  local function void expect_register(int unsigned address, int unsigned value, string label);
+    compare(address, value, from_model(address), label);
+  endfunction
+
+  // STATUS and CTRL of a settled epoch
+  local task expect_settled(string label);
+    int unsigned value;
+    env.csr.read_ok(reg_status, value);
+    expect_register(reg_status, value, label);
+    env.csr.read_ok(reg_ctrl, value);
+    expect_register(reg_ctrl, value, label);
+  endtask
+
+  // Only the epoch-closed cause is enabled, and it is cleared after each
+  // commit, so irq rises two cycles after the next one.
+  local task expect_commit(longint commit, string label);
+    env.wait_cycles(8);
+    if (env.sb.irq_rise_cycle != commit + IRQ_RISE)
+      env.fail($sformatf(
+               "%s: irq rose last in cycle %0d, the commit is due in cycle %0d",
+               label,
+               env.sb.irq_rise_cycle,
+               commit
+               ));
+    env.csr.write_ok(reg_irq_status, irq_epoch_closed);
+    env.wait_cycles(4);
+    if (env.ctl.irq) env.fail($sformatf("%s: irq still high after clearing epoch_closed", label));
+  endtask
+
+  local function void compare_at_commit(int unsigned address, int unsigned value, int unsigned want,
+                                        longint carried, longint commit, string label);
+    compare(address, value, want, $sformatf(
+            "%s (read carried out in cycle %0d, commit in cycle %0d)", label, carried, commit));
+  endfunction
+
+  // Armed command swap from a settled epoch, with one read carried out
+  // offset cycles from the commit. A read ahead of the commit shows the
+  // state before it, any other the state after it.
+  local task command_round(int unsigned address, int offset, int key_mode, int unsigned length,
+                           string label, output longint commit);
+    longint      handshake;
+    longint      carried;
+    int unsigned seen;
+    int unsigned old_value;
+
+    if (length != env.sb.shadow.epoch_length) csr_shadow_write(reg_cfg_epoch_len, length);
+    env.write_mode(key_mode, 0, 3);
+    env.arm_write();
+    expect_settled({label, ", armed"});
+
+    take_bus();
+    handshake = env.ctl.cycle + 20;
+    commit    = handshake + 4;
+    carried   = commit + longint'(offset);
+    old_value = from_model(address);
+    fork
+      command_at(handshake, label);
+      read_in(address, carried, label, seen);
+    join
+    take_commit();
+    compare_at_commit(address, seen, offset < 0 ? old_value : from_model(address), carried, commit,
+                      label);
+    expect_commit(commit, label);
+    env.hold_service = 1'b0;
+  endtask
+
+  task commit_read();
+    longint      commit;
+    int unsigned seen;
+    string       label;
+
+    env.require_default_size("commit_read");
+    set_rates(70, 60, 70);
+    env.reset_and_init();
+    env.wait_ready();
+    env.csr.write_ok(reg_irq_enable, irq_epoch_closed);
+    expect_settled("commit_read, after initialization");
+
+    // command swaps
+    label = "commit_read, STATUS in the command commit cycle";
+    command_round(reg_status, 0, 1, 0, label, commit);
+    wait_free(commit);
+    expect_settled({label, ", settled"});
+
+    label = "commit_read, CTRL in the command commit cycle";
+    env.write_matrix(env.random_matrix());
+    command_round(reg_ctrl, 0, 2, 0, label, commit);
+    wait_free(commit);
+    expect_settled({label, ", settled"});
+
+    label = "commit_read, STATUS in the cycle before the command commit";
+    command_round(reg_status, -1, 3, 0, label, commit);
+    wait_free(commit);
+    expect_settled({label, ", settled"});
+
+    label = "commit_read, STATUS in the cycle after the command commit";
+    command_round(reg_status, 1, 0, COMMIT_READ_LENGTH, label, commit);
+    wait_free(commit);
+    expect_settled({label, ", settled"});
+
+    // timer commit with an arm write carried out in it
+    label = "commit_read, STATUS in the timer commit cycle with an arm write";
+    env.write_mode(2, 0, 4);
+    env.arm_write();
+    expect_settled({label, ", armed"});
+    commit += longint'(COMMIT_READ_LENGTH);
+    wait_before(commit - 400);
+    take_bus();
+    fork
+      arm_in(commit, label);
+      read_in(reg_status, commit, label, seen);
+    join
+    take_commit();
+    compare_at_commit(reg_status, seen, from_model(reg_status), commit, commit, label);
+    env.sb.csr_write(reg_ctrl, env.ctrl_enables() | ctrl_arm);
+    env.armed = 1'b1;
+    expect_commit(commit, label);
+    env.hold_service = 1'b0;
+    wait_free(commit);
+    expect_settled("commit_read, after an arm write carried out in the timer commit cycle");
+
+    // the next timer commit takes that arm bit
+    label = "commit_read, CTRL in a timer commit armed in the previous commit cycle";
+    commit += longint'(COMMIT_READ_LENGTH);
+    wait_before(commit - 400);
+    take_bus();
+    read_in(reg_ctrl, commit, label, seen);
+    take_commit();
+    compare_at_commit(reg_ctrl, seen, from_model(reg_ctrl), commit, commit, label);
+    expect_commit(commit, label);
+    env.hold_service = 1'b0;
+    wait_free(commit);
+    expect_settled({label, ", settled"});
+
+    // timer commit that turns the timer off
+    label = "commit_read, STATUS in the timer commit cycle";
+    csr_shadow_write(reg_cfg_epoch_len, 0);
+    env.arm_write();
+    expect_settled({label, ", armed"});
+    commit += longint'(COMMIT_READ_LENGTH);
+    wait_before(commit - 400);
+    take_bus();
+    read_in(reg_status, commit, label, seen);
+    take_commit();
+    compare_at_commit(reg_status, seen, from_model(reg_status), commit, commit, label);
+    expect_commit(commit, label);
+    env.hold_service = 1'b0;
+    wait_free(commit);
+    expect_settled({label, ", settled"});
+    $display("[%0d] commit_read: %0d commits, generation %0d", env.ctl.cycle, env.sb.epoch,
+             sre_model_generation());
+
+    // one epoch of traffic, exported, checks the model against the design
+    env.csr.write_ok(reg_irq_enable, irq_export_done | irq_data_error | irq_comp_error);
+    env.write_ring();
+    env.write_enables(1'b1, 1'b1);
+    make_pool(300, 80, 15);
+    epoch(2000, 40, LENGTHS_TYPICAL);
+    env.command_swap();
+    env.finish(1, 40, "commit_read");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual function bit has(string name);
     return name inside {"qry_saturated", "rec_idle_rate", "rsp_stall", "query_evict",
                         "swap_in_flight", "cfg_rewrite", "cfg_commit_race", "export_disabled",
-                        "epoch_length", "swap_timer_same_cycle", "swap_commit_cycle"};
+                        "epoch_length", "swap_timer_same_cycle", "swap_commit_cycle",
+                        "commit_read"};
   endfunction
 
   virtual task run(string name);
@@ -1599,6 +1922,7 @@ class sre_tb_tests_epoch extends sre_tb_tests;
       "epoch_length":          epoch_length();
       "swap_timer_same_cycle": swap_timer_same_cycle();
       "swap_commit_cycle":     swap_commit_cycle();
+      "commit_read":           commit_read();
       default:                 $fatal(1, "unknown test %s", name);
     endcase
   endtask

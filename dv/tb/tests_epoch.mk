@@ -5,7 +5,7 @@
 
 TB_TESTS += qry_saturated rec_idle_rate rsp_stall query_evict swap_in_flight \
             cfg_rewrite cfg_commit_race export_disabled epoch_length \
-            swap_timer_same_cycle swap_commit_cycle
+            swap_timer_same_cycle swap_commit_cycle commit_read
 
 TB_SEED_qry_saturated           := 101
 TB_SEED_rec_idle_rate           := 103
@@ -18,6 +18,7 @@ TB_SEED_export_disabled         := 137
 TB_SEED_epoch_length            := 139
 TB_SEED_swap_timer_same_cycle   := 181
 TB_SEED_swap_commit_cycle       := 191
+TB_SEED_commit_read             := 193
 
 TB_CYCLES_qry_saturated         := 400000
 TB_CYCLES_rec_idle_rate         := 400000
@@ -30,3 +31,4 @@ TB_CYCLES_export_disabled       := 600000
 TB_CYCLES_epoch_length          := 600000
 TB_CYCLES_swap_timer_same_cycle := 400000
 TB_CYCLES_swap_commit_cycle     := 400000
+TB_CYCLES_commit_read           := 200000
