@@ -323,7 +323,9 @@ module sre_epoch_checker #(
   else $error("sre_epoch: commit into a bank that is not exported and cleared");
 
   a_commit_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(config_hold) |-> requested)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+      config_hold
+  ) |-> requested)
   else $error("sre_epoch: swap started without a request");
 
   a_bank_config :

@@ -60,10 +60,16 @@ module sre_export_checker #(
   logic aw_fire;
   logic w_fire;
   logic b_fire;
+  logic past_valid;
 
   assign aw_fire = awvalid && awready;
   assign w_fire  = wvalid && wready;
   assign b_fire  = bvalid && bready;
+
+  // past_valid masks $past across a reset edge
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
 
   // ---------------------------------------------------------------------------
   // Write address channel
@@ -252,7 +258,7 @@ module sre_export_checker #(
   // The producer moves one step, at most three cycles after an OKAY
   // completion response, or to zero after a ring reset.
   a_producer_on_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) producer_index != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) producer_index != $past(
       producer_index
   ) |-> (ring_reset_age < 2 && producer_index == 16'd0) ||
       (comp_ok_age < 3 && (producer_index == $past(
@@ -425,7 +431,7 @@ module sre_export_checker #(
   else $error("sre_export: export_start while busy");
 
   a_done_ends_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) export_done |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) export_done |-> past_valid && $past(
       export_busy
   ) && !export_busy)
   else $error("sre_export: export_done outside an export");
@@ -452,10 +458,14 @@ module sre_export_checker #(
   end
 
   c_wait_then_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(export_waiting) && stat_dropped);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
+      export_waiting
+  ) && stat_dropped);
 
   c_wait_then_export :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(export_waiting) && stat_exported);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
+      export_waiting
+  ) && stat_exported);
 
   c_data_error :
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && bresp[1] && !comp_b_pending);

@@ -151,7 +151,7 @@ module sre_hash_checker #(
   else $error("sre_hash: hs_valid is not op_valid delayed by one cycle");
 
   a_fields_carried :
-  assert property (@(posedge clk) disable iff (!rst_n) hs_valid |-> hs_query == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && hs_valid |-> hs_query == $past(
       op_query
   ) && hs_bank == $past(
       op_bank
@@ -174,11 +174,13 @@ module sre_hash_checker #(
   // Indices
   // ---------------------------------------------------------------------------
   a_heavy_index :
-  assert property (@(posedge clk) disable iff (!rst_n) hs_valid |-> hs_heavy_index == expected_heavy)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && hs_valid |-> hs_heavy_index == expected_heavy)
   else $error("sre_hash: heavy indices %h, expected %h", hs_heavy_index, expected_heavy);
 
   a_light_index :
-  assert property (@(posedge clk) disable iff (!rst_n) hs_valid |-> hs_light_index == expected_light)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && hs_valid |-> hs_light_index == expected_light)
   else $error("sre_hash: light indices %h, expected %h", hs_light_index, expected_light);
 
   c_load_with_op :

@@ -147,13 +147,19 @@ module sre_heavy_checker #(
   // ---------------------------------------------------------------------------
   // Issued ops are counted from reset, so a light operation that has no op
   // issued exactly LATENCY cycles earlier is caught, including right after reset.
+  // live counts the cycles since reset, up to LATENCY.
   logic [LATENCY-1:0] issued;
+  int                 live;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued <= '0;
+      live   <= 0;
     end else begin
       issued <= {issued[LATENCY-2:0], hs_valid};
+      if (live < LATENCY) begin
+        live <= live + 1;
+      end
     end
   end
 
@@ -162,8 +168,10 @@ module sre_heavy_checker #(
   else
     $error("sre_heavy: lop_valid %0b without an op issued %0d cycles before", lop_valid, LATENCY);
 
+  // $past reaches LATENCY cycles back, so the first LATENCY cycles after a
+  // reset are left out.
   a_lop_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) lop_valid |-> lop_query == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) live >= LATENCY && lop_valid |-> lop_query == $past(
       hs_query, LATENCY
   ) && lop_bank == $past(
       hs_bank, LATENCY

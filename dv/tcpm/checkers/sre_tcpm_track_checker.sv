@@ -149,13 +149,13 @@ module sre_tcpm_track_checker #(
   else $error("sre_tcpm_track: kd_rtt %0d without kd_sample", kd_rtt);
 
   a_sample_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) kd_sample |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) kd_sample |-> cycle >= 1 && $past(
       cd_valid && cd_lookup && cd_sample_ok
   ))
   else $error("sre_tcpm_track: kd_sample without cd_lookup and cd_sample_ok");
 
   a_collision_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) kd_collision |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) kd_collision |-> cycle >= 1 && $past(
       cd_valid && cd_insert
   ))
   else $error("sre_tcpm_track: kd_collision without cd_insert");
