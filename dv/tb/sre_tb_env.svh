@@ -215,13 +215,15 @@ class sre_tb_env;
   // ---------------------------------------------------------------------------
   // Reset and start-up
   // ---------------------------------------------------------------------------
-  // Holds rst_n low for a few cycles, checks the identification registers in
-  // the first cycles after reset and waits for STATUS.ready.
-  task reset_and_init();
+  // Holds rst_n low for a few cycles, or for the given number of edges,
+  // checks the identification registers in the first cycles after reset and
+  // waits for STATUS.ready.
+  task reset_and_init(int unsigned cycles = 0);
     int unsigned value;
 
     ctl.rst_n <= 1'b0;
-    wait_cycles(3 + rng.below(6));
+    if (cycles == 0) wait_cycles(3 + rng.below(6));
+    else wait_cycles(cycles);
     sb.reset_model(0, 0);
     sre_truth_reset();
     shadow_key_mode    = 0;

@@ -1249,6 +1249,119 @@ class sre_tb_tests_export extends sre_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // reset_one_cycle
+  // ---------------------------------------------------------------------------
+  // rst_n is low at exactly one edge while PRODUCER and CONSUMER read 2 and
+  // the ports are idle. Every ready and valid output is low in that cycle,
+  // every register then reads its reset value, and an epoch after a new
+  // bring-up is exported bit-exact.
+  localparam int GATED_OUTPUTS = 11;
+  localparam int GATED_READIES = 5;
+
+  function logic [GATED_OUTPUTS-1:0] gated_levels();
+    virtual sre_tb_axil_if axil;
+    virtual sre_tb_axi_if  axi;
+    axil = env.csr.vif;
+    axi  = env.mem.vif;
+    return {
+      axi.bready,
+      axi.wvalid,
+      axi.awvalid,
+      env.sink.vif.tvalid,
+      axil.rvalid,
+      axil.bvalid,
+      axil.arready,
+      axil.wready,
+      axil.awready,
+      env.queries.vif.tready,
+      env.records.vif.tready
+    };
+  endfunction
+
+  function string gated_name(int i);
+    string names[GATED_OUTPUTS] = '{
+        "s_axis_rec_tready",
+        "s_axis_qry_tready",
+        "s_axil_awready",
+        "s_axil_wready",
+        "s_axil_arready",
+        "s_axil_bvalid",
+        "s_axil_rvalid",
+        "m_axis_rsp_tvalid",
+        "m_axi_awvalid",
+        "m_axi_wvalid",
+        "m_axi_bready"
+    };
+    return names[i];
+  endfunction
+
+  // Runs beside the reset from the edge that drives rst_n low. Levels are
+  // read in the middle of the cycle, away from the edges.
+  task one_cycle_reset_checks();
+    logic [GATED_OUTPUTS-1:0] levels;
+
+    #0.5;
+    if (env.ctl.rst_n !== 1'b0) env.fail("rst_n not low in the reset cycle");
+    levels = gated_levels();
+    for (int i = 0; i < GATED_OUTPUTS; i++)
+      if (levels[i] !== 1'b0)
+        env.fail($sformatf("%s %b in the reset cycle", gated_name(i), levels[i]));
+
+    // the only edge with rst_n low
+    @(posedge env.ctl.clk);
+    reset_state();
+    #0.5;
+    if (env.ctl.rst_n !== 1'b1) env.fail("rst_n still low after one edge");
+    if (env.ctl.irq !== 1'b0) env.fail("irq high in the first cycle after a one-cycle reset");
+    reach("one-cycle reset");
+  endtask
+
+  task reset_one_cycle();
+    logic [GATED_OUTPUTS-1:0] levels;
+
+    need("one-cycle reset");
+    need("reset values");
+
+    set_rates(100, 80, 70);
+    env.ring_count = 4;
+    bring_up_export(env.random_matrix(), 0, 0, 3, 1'b1);
+    make_pool(400, 80, 15);
+
+    // epoch 0 went to slot 0, epoch 1 goes to slot 1
+    epoch(3000, 100, LENGTHS_TYPICAL);
+    swap_command();
+    finish_export(next_export(1'b0, 1'b0, 0, 1'b1));
+    env.check_counters();
+    wait_idle(20000);
+    expect_reg(reg_producer, 2, "PRODUCER before the reset");
+    expect_reg(reg_consumer, 2, "CONSUMER before the reset");
+
+    // readies high in the cycle before the reset, so the reset cycle checks
+    // see them fall
+    env.wait_cycles(4);
+    #0.5;
+    levels = gated_levels();
+    for (int i = 0; i < GATED_READIES; i++)
+      if (levels[i] !== 1'b1)
+        env.fail($sformatf("%s %b with idle ports before the reset", gated_name(i), levels[i]));
+    @(posedge env.ctl.clk);
+    $display("[%0d] reset_one_cycle: rst_n low for one edge with PRODUCER 2", env.ctl.cycle);
+    fork
+      env.reset_and_init(1);
+      one_cycle_reset_checks();
+    join
+    check_reset_values();
+
+    // the ring again, then a full epoch
+    configure(env.random_matrix(), 0, 0, 3, 1'b1);
+    epoch(4000, 150, LENGTHS_TYPICAL);
+    env.check_counters();
+    swap_command();
+    finish_export(next_export(1'b0, 1'b0, 0, 1'b1));
+    pass(4, 100, "reset_one_cycle");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // first_cycle
   // ---------------------------------------------------------------------------
   // Holds a beat on a stream port from the first cycle with rst_n high until
@@ -1695,7 +1808,7 @@ class sre_tb_tests_export extends sre_tb_tests;
   // ---------------------------------------------------------------------------
   virtual function bit has(string name);
     return name inside {"export_errors", "ring_full", "epoch_min_length", "ring_shutdown",
-                        "reset_mid_traffic", "first_cycle", "counters"};
+                        "reset_mid_traffic", "first_cycle", "counters", "reset_one_cycle"};
   endfunction
 
   virtual task run(string name);
@@ -1707,6 +1820,7 @@ class sre_tb_tests_export extends sre_tb_tests;
       "reset_mid_traffic": reset_mid_traffic();
       "first_cycle":       first_cycle();
       "counters":          counters();
+      "reset_one_cycle":   reset_one_cycle();
       default:             $fatal(1, "unknown test %s", name);
     endcase
   endtask
