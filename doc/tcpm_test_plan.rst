@@ -131,7 +131,11 @@ out of the judgement as listed in the following table.
 
 Each checker is bound to its module in every build that contains it, unit
 or top level, together with those of the shared RAM wrapper, FIFO and skid
-buffer. What each asserts is listed in the following table.
+buffer. A check that looks back in time does so only for an operation
+accepted after the last reset edge, or is masked in the cycles after that
+edge, except where it reads RAM contents, which a reset leaves alone. A reset
+of one cycle is therefore checked like a longer one. What each asserts is
+listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +386,20 @@ section 1.1.
      - STATUS zero, CTRL, both timeouts and every counter word at their reset
        values before initialization ends, tready rising in cycle
        ``max(CONN_ENTRIES, TRACK_SLOTS)``, and STATUS.ready after it.
+   * - reset_one_cycle
+     - Default
+     - Resets of one cycle: four in full-rate traffic of 24 connections with
+       events in flight, one of them 0 to 3 cycles after a SAMPLE_TIMEOUT
+       write starts, three during the initialization that follows the fourth
+       (mid-way, in its last cycle and in the cycle in which tready would
+       rise) with a record waiting on the port and IDLE_TIMEOUT written
+       before each, and one with the event FIFO full behind a stalled sink.
+       Traffic after each phase.
+     - A register read in cycle 0 after each reset (ID or IDLE_TIMEOUT at its
+       reset value), counters after each phase, tready rising in cycle
+       ``max(CONN_ENTRIES, TRACK_SLOTS)`` after the last reset, no event of
+       the flood after the reset, and the flooded segment timed as new when
+       it is sent again.
    * - first_cycle
      - Default, reduced
      - Two resets of 3 and 4 cycles with a record offered from cycle 0, a read
@@ -526,14 +544,14 @@ following table, with the tests whose stimulus is built to reach them.
      - first_cycle, small_first_cycle
    * - c_tcpm_axil_first_cycle
      - An AW or AR handshake in cycle 0 after reset
-     - first_cycle, traffic_reset_recovery
+     - first_cycle, reset_one_cycle, traffic_reset_recovery
    * - c_tcpm_reset_records
      - A reset within 16 cycles of a record handshake
-     - reset_traffic, reset_recovery
+     - reset_traffic, reset_one_cycle, reset_recovery
    * - c_tcpm_reset_traffic
      - A reset with a record of the last 16 cycles or an event still held in
        the scoreboard
-     - reset_traffic, reset_recovery
+     - reset_traffic, reset_one_cycle, reset_recovery
 
 4. Review Findings
 ==================

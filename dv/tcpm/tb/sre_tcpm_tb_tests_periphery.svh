@@ -29,6 +29,37 @@ class sre_tcpm_tb_tests_periphery extends sre_tcpm_tb_tests;
     if (env.ctl.cycle + 1 != target) $fatal(1, "cycle %0d already passed", target);
   endtask
 
+  // waits for an event on m_axis_evt while another is on its way to the FIFO
+  local task wait_events_in_flight(string what);
+    longint start;
+    start = env.ctl.ticks;
+    while (env.evt_vif.tvalid !== 1'b1 || env.sb.pending.size() == 0) begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.ticks - start > 20000) begin
+        env.error($sformatf("%s: no events in flight within 20000 cycles", what));
+        return;
+      end
+    end
+  endtask
+
+  // rst_n low at one edge, then a register read in cycle 0
+  local task one_cycle_reset(string what, int unsigned address, int unsigned expected);
+    int unsigned       value;
+    bit          [1:0] resp;
+    env.reset(1);
+    env.csr.read_plan(address, 0, 0, value, resp);
+    if (env.csr.last_ar != 0 || resp != AXIL_OKAY || value != expected)
+      env.error($sformatf(
+                "%s: read of 0x%03h in cycle %0d returned 0x%08h with response %0d, expected 0x%08h",
+                what,
+                address,
+                env.csr.last_ar,
+                value,
+                resp,
+                expected
+                ));
+  endtask
+
   local task expect_register(string what, int unsigned address, int unsigned expected);
     int unsigned value;
     env.read_ok(address, value);
@@ -234,6 +265,136 @@ class sre_tcpm_tb_tests_periphery extends sre_tcpm_tb_tests;
       send_all();
     end
     env.finish("reset_alone", 75, 42);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // reset_one_cycle
+  // ---------------------------------------------------------------------------
+  // Resets of exactly one cycle: four in full-rate traffic, one of them
+  // during a register write, three during the initialization that follows
+  // the fourth (mid-way, in its last cycle and in the cycle in which tready
+  // would rise) with a record waiting on the port, and one with the event
+  // FIFO full behind a stalled sink. A register is read in cycle 0 after
+  // each reset, and the traffic after each phase is checked against the
+  // model, event by event and by the counters.
+  task reset_one_cycle();
+    sre_tcpm_tb_mix_source        mix;
+    sre_tcpm_tb_conn_t            conn;
+    bit                    [31:0] isn_a;
+    bit                    [31:0] isn_b;
+    longint                       targets        [3];
+    longint                       rise;
+    longint                       offered_before;
+    longint                       start;
+    int unsigned                  resets_before;
+    int                           data_index;
+    int                           ack_index;
+    longint                       rtt;
+
+    mix = new(rng.next64(), 24, 40, 1_000_000_000);
+    env.bring_up();
+    env.set_source(mix);
+    resets_before = env.sb.resets;
+
+    // in traffic
+    for (int round = 0; round < 3; round++) begin
+      string what;
+      what = $sformatf("reset %0d in traffic", round + 1);
+      env.set_evt_ready_percent(rng.range(30, 100));
+      env.run_cycles(rng.range(2000, 5000));
+      if (round == 1) begin
+        fork
+          begin
+            bit [1:0] resp;
+            env.write_reg(`SRE_TCPM_REG_SAMPLE_TIMEOUT, rng.range(1, 8), resp);
+          end
+        join_none
+        env.run_cycles(rng.below(4));
+      end else begin
+        wait_events_in_flight(what);
+      end
+      one_cycle_reset(what, `SRE_TCPM_REG_ID, `SRE_TCPM_ID_VALUE);
+      env.wait_ready();
+      env.enable(1'b1);
+      env.run_cycles(rng.range(1000, 3000));
+      env.check_counters();
+    end
+
+    // during initialization
+    targets[0] = rng.range(24, 32'(env.init_cycles) - 2);
+    targets[1] = env.init_cycles - 1;
+    targets[2] = env.init_cycles;
+    env.early_records = 1'b1;
+    wait_events_in_flight("reset before initialization");
+    one_cycle_reset("reset before initialization", `SRE_TCPM_REG_IDLE_TIMEOUT,
+                    `SRE_TCPM_IDLE_RESET);
+    foreach (targets[i]) begin
+      env.write_ok(`SRE_TCPM_REG_IDLE_TIMEOUT, rng.range(1, 1000));
+      wait_cycle(targets[i]);
+      one_cycle_reset($sformatf("reset in initialization cycle %0d", targets[i]),
+                      `SRE_TCPM_REG_IDLE_TIMEOUT, `SRE_TCPM_IDLE_RESET);
+    end
+    start = env.ctl.ticks;
+    while (env.rec_vif.tready !== 1'b1) begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.ticks - start > env.init_cycles + 100) $fatal(1, "s_axis_rec_tready never rose");
+    end
+    rise = env.ctl.cycle;
+    if (rise != env.init_cycles)
+      env.error($sformatf(
+                "s_axis_rec_tready rose in cycle %0d after the last reset, expected %0d",
+                rise,
+                env.init_cycles
+                ));
+    env.early_records = 1'b0;
+    env.wait_ready();
+    env.enable(1'b1);
+    env.run_cycles(rng.range(1000, 3000));
+    env.check_counters();
+
+    // with the event FIFO full
+    env.set_source(queue);
+    queue.clear();
+    conn  = new_conn(1'b1);
+    isn_a = rng.next32();
+    isn_b = rng.next32();
+    open_conn(conn, isn_a, isn_b);
+    void'(send(conn, 1'b0, isn_a + 1, isn_b + 1, 16'd100, TCP_ACK));
+    send_all();
+    env.set_evt_ready_percent(0);
+    env.run_cycles(2);
+    offered_before = env.sb.events_offered;
+    for (int unsigned k = 0; k < 4 * env.evt_depth; k++)
+      void'(send(conn, 1'b0, isn_a + 1, isn_b + 1, 16'd100, TCP_ACK));
+    start = env.ctl.ticks;
+    while (env.sb.events_offered - offered_before < env.evt_depth + 16) begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.ticks - start > 20 * env.evt_depth) $fatal(1, "retransmissions not offered");
+    end
+    if (env.sb.fill != env.evt_depth || env.evt_vif.tvalid !== 1'b1)
+      env.error($sformatf(
+                "event FIFO holds %0d of %0d events before the reset", env.sb.fill, env.evt_depth));
+    one_cycle_reset("reset with the event FIFO full", `SRE_TCPM_REG_ID, `SRE_TCPM_ID_VALUE);
+    queue.clear();
+    env.set_evt_ready_percent(100);
+    env.wait_ready();
+    env.enable(1'b1);
+
+    // The flooded segment again is new to the monitor, and no event of the
+    // flood may leave after the reset.
+    data_index = send(conn, 1'b0, isn_a + 1, isn_b + 1, 16'd100, TCP_ACK);
+    ack_index  = send(conn, 1'b1, isn_b + 1, isn_a + 101, 16'd0, TCP_ACK, 3);
+    send_all();
+    expect_retransmissions("flooded connection after the reset", conn, 1'b0, isn_a + 1, 0);
+    rtt = time_of(ack_index) - time_of(data_index);
+    expect_sample("flooded connection after the reset", conn, 1'b1, isn_a + 101, rtt);
+
+    // random traffic
+    mix = new(rng.next64(), 24, 40, 20000);
+    run_mix(mix, 1'b1);
+    if (env.sb.resets - resets_before != 8)
+      env.error($sformatf("%0d resets seen, expected 8", env.sb.resets - resets_before));
+    env.finish("reset_one_cycle", 25000, 1500);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -466,8 +627,8 @@ class sre_tcpm_tb_tests_periphery extends sre_tcpm_tb_tests;
   // Dispatch
   // ---------------------------------------------------------------------------
   static function bit knows(string name);
-    return name inside {"evt_fifo_full", "reset_traffic", "reset_alone", "first_cycle",
-                        "registers", "timeout_rewrite"};
+    return name inside {"evt_fifo_full", "reset_traffic", "reset_alone", "reset_one_cycle",
+                        "first_cycle", "registers", "timeout_rewrite"};
   endfunction
 
   virtual task run(string name);
@@ -475,6 +636,7 @@ class sre_tcpm_tb_tests_periphery extends sre_tcpm_tb_tests;
       "evt_fifo_full":   evt_fifo_full();
       "reset_traffic":   reset_traffic();
       "reset_alone":     reset_alone();
+      "reset_one_cycle": reset_one_cycle();
       "first_cycle":     first_cycle();
       "registers":       registers();
       "timeout_rewrite": timeout_rewrite();

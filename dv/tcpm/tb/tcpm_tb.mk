@@ -18,7 +18,7 @@ TCPM_TB_SMALL_PARAMS := -GCONN_ENTRIES=16 -GTRACK_SLOTS=32 -GEVT_DEPTH=32
 # -----------------------------------------------------------------------------
 TCPM_TESTS       := smoke random_mixed one_connection ack_distance retx_ack retx_with_ack \
                     fin_reuse reenable reset_recovery timeout_rewrite evt_fifo_full \
-                    reset_traffic reset_alone first_cycle registers
+                    reset_traffic reset_alone reset_one_cycle first_cycle registers
 TCPM_SMALL_TESTS := small_random_mixed small_entry_replace small_collision_ageout \
                     small_evt_fifo_full small_first_cycle small_registers
 
@@ -36,6 +36,7 @@ TCPM_SEED_timeout_rewrite        := 353
 TCPM_SEED_evt_fifo_full          := 359
 TCPM_SEED_reset_traffic          := 367
 TCPM_SEED_reset_alone            := 373
+TCPM_SEED_reset_one_cycle        := 431
 TCPM_SEED_first_cycle            := 379
 TCPM_SEED_registers              := 383
 TCPM_SEED_small_random_mixed     := 389
@@ -58,6 +59,7 @@ TCPM_CYCLES_timeout_rewrite        := 300000
 TCPM_CYCLES_evt_fifo_full          := 100000
 TCPM_CYCLES_reset_traffic          := 80000
 TCPM_CYCLES_reset_alone            := 60000
+TCPM_CYCLES_reset_one_cycle        := 200000
 TCPM_CYCLES_first_cycle            := 30000
 TCPM_CYCLES_registers              := 30000
 TCPM_CYCLES_small_random_mixed     := 150000
