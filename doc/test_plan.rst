@@ -23,7 +23,9 @@ separate exact hash map in C gives the ground truth for the accuracy figures.
 
 Every test runs from random initial state on a fixed seed, with the bound
 checkers and their assertions compiled in, and ends with a failure on any
-mismatch, assertion or cycle watchdog. The shared pieces, the ingress, the
+mismatch, assertion or cycle watchdog. A checker looks back in time only from
+a cycle whose look-back lies wholly after the last reset edge, so a reset of
+one cycle is checked like a longer one. The shared pieces, the ingress, the
 epoch manager with the CSR block, the export unit and the heavy part also have
 testbenches of their own, which drive the unit ports directly.
 
@@ -128,6 +130,12 @@ swap_timer_same_cycle           A swap command carried out in the cycle of a tim
 swap_commit_cycle               A swap command carried out in the cycle after a timer request is
                                 absorbed, and one carried out in its commit cycle waits, is
                                 counted once and commits once after the export
+commit_read                     STATUS and CTRL read in the cycle before, in and after four
+                                armed command commits and two timer commits, each commit cycle
+                                confirmed by the rise of ``irq``. In the commit cycle the new
+                                generation and bank show with the arm bit clear. An arm write
+                                carried out in a timer commit cycle reads back set after it and
+                                arms the next commit
 axil_write_order                Writes with address first, data first (1 to 20 cycles apart) or
                                 together, to every kind of register, with the response three
                                 cycles after the later handshake and the value read back
@@ -151,6 +159,10 @@ ring_shutdown                   Export disabled while an epoch waits, ring regis
                                 rewritten, a started export finished
 reset_mid_traffic               Reset during records, queries and an export burst, reset values,
                                 then a full epoch
+reset_one_cycle                 rst_n low at exactly one edge after two exports with PRODUCER and
+                                CONSUMER at 2. Every ready and valid is low in the reset cycle,
+                                every register then reads its reset value, and an epoch after a
+                                new bring-up is exported
 first_cycle                     Accesses in the first cycle after reset and during initialization
 counters                        Every counter and interrupt cause
 reset_held_valids               Reset in an export burst with a record, a query, a register
