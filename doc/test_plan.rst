@@ -23,9 +23,10 @@ separate exact hash map in C gives the ground truth for the accuracy figures.
 
 Every test runs from random initial state on a fixed seed, with the bound
 checkers and their assertions compiled in, and ends with a failure on any
-mismatch, assertion or cycle watchdog. A checker looks back in time only from
-a cycle whose look-back lies wholly after the last reset edge, so a reset of
-one cycle is checked like a longer one. The shared pieces, the ingress, the
+mismatch, assertion or cycle watchdog. A checker that looks back in time does
+so only for an operation accepted after the last reset edge, or is masked in
+the cycles after that edge, except where it reads RAM contents, which a reset
+leaves alone. A reset of one cycle is therefore checked like a longer one. The shared pieces, the ingress, the
 epoch manager with the CSR block, the export unit and the heavy part also have
 testbenches of their own, which drive the unit ports directly.
 
