@@ -109,7 +109,7 @@ def port_latency(work):
     return names[0], sorted({float(value) for value in values})
 
 
-def final_report(work, reset_ready):
+def final_report(work, reset_ready, latency_window):
     read(work / "logs" / PLATFORM_PATH / "6_report.log")
     latency_clock, latencies = port_latency(work)
     drc = route_drc(work)
@@ -123,10 +123,14 @@ def final_report(work, reset_ready):
         reset = {corner: timing for corner, timing in reset.items() if timing is not None}
     failures = [f"rst_n to ready not timed at {corner}"
                 for corner, timing in reset.items() if timing is None]
-    # the port clock must not launch later than the earliest leaf at BC
+    # the port clock lies at most the window below the earliest leaf at BC
     if leaves["BC"][1] < max(latencies):
         failures.append(f"least BC leaf insertion {leaves['BC'][1]:.1f} ps below the "
                         f"port clock latency {max(latencies):.1f} ps")
+    elif leaves["BC"][1] > min(latencies) + latency_window:
+        failures.append(f"least BC leaf insertion {leaves['BC'][1]:.1f} ps more than "
+                        f"{latency_window:.0f} ps above the port clock latency "
+                        f"{min(latencies):.1f} ps")
     if routed_nets != signal_nets:
         failures.append(f"{signal_nets - routed_nets} nets unrouted")
     if drc != 0:
@@ -170,6 +174,8 @@ def main():
                         help="tile count that the sizes give")
     parser.add_argument("--reset-ready", action="store_true",
                         help="the unit passes rst_n to a ready port")
+    parser.add_argument("--latency-window", type=float,
+                        help="ps by which the least BC leaf may lie above the port clock latency")
     args = parser.parse_args()
 
     try:
@@ -185,7 +191,9 @@ def main():
                       f"{args.max_cells} that one layout run can route", file=sys.stderr)
                 return 1
             return 0
-        return 0 if final_report(args.work, args.reset_ready) else 1
+        if args.latency_window is None:
+            raise ReportError("the latency window of the SDC is not given")
+        return 0 if final_report(args.work, args.reset_ready, args.latency_window) else 1
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1

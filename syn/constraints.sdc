@@ -26,8 +26,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # earliest flop.
 #
 # The flow reads this file once for WC and BC, and set_clock_latency takes an
-# early and a late value but no corner. Each figure is therefore the least
-# leaf insertion delay at BC, rounded down, for both corners.
+# early and a late value but no corner. Each figure is therefore taken from the
+# leaves at BC and serves both corners.
 #
 # Before CTS the real clock is ideal at zero latency, so until then input paths
 # look tighter and output paths looser by the latency.
@@ -36,16 +36,21 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # every clock propagated, the virtual one too, and a propagated clock drops
 # its ideal network latency but keeps its source latency.
 #
-# Latency of each unit in ps, with the run it was measured from
+# Latency of each unit in ps, with its source. Extraction after routing puts
+# the leaves about 13% earlier than the placement estimate of a clock tree run,
+# so a figure is taken from the final layout where one exists, 5 ps below its
+# least BC leaf. The layout check fails unless the least BC leaf of the final
+# layout lies between the figure and the figure plus latency_window.
+set latency_window 10
 set unit_latencies {
-  sre_ingress   70  "clock tree run at the layout sizes, CTS repair skipped"
-  sre_query     72  "clock tree run at the layout sizes, CTS repair skipped"
-  sre_epoch     73  "clock tree run at the layout sizes, CTS repair skipped"
-  sre_light    138  "clock tree run at the layout sizes, CTS repair skipped"
-  sre_heavy    219  "clock tree run at the layout sizes, CTS repair skipped"
-  sre_export   265  "clock tree run at the layout sizes, CTS repair skipped"
-  sre_hash     231  "clock tree run at the layout sizes, CTS repair skipped"
-  sre_csr       82  "clock tree run at the layout sizes, CTS repair skipped"
+  sre_ingress   60  "clock tree run at the layout sizes, 70 ps, less 10 ps"
+  sre_query     62  "clock tree run at the layout sizes, 72 ps, less 10 ps"
+  sre_epoch     58  "final layout, 62.8 ps"
+  sre_light    128  "clock tree run at the layout sizes, 138 ps, less 10 ps"
+  sre_heavy    183  "clock tree run at the layout sizes, 219 ps, less 13% and 5 ps"
+  sre_export   255  "clock tree run at the layout sizes, 265 ps, less 10 ps"
+  sre_hash     221  "clock tree run at the layout sizes, 231 ps, less 10 ps"
+  sre_csr       72  "clock tree run at the layout sizes, 82 ps, less 10 ps"
 }
 
 # A whole block faces logic outside it, whose tree is not known here, so its
@@ -59,21 +64,13 @@ set port_latency ""
 if {$design in $whole_blocks || $insertion_run} {
   set port_latency 0
 }
-foreach {unit latency run} $unit_latencies {
+foreach {unit latency source} $unit_latencies {
   if {$port_latency eq "" && $unit eq $design} {
     set port_latency $latency
   }
 }
 if {$port_latency eq ""} {
   error "constraints.sdc: no port clock latency for $design, measure it with make pnr-insertion UNIT=$design"
-}
-
-# The figure is taken 10 ps below the measured one, because placement and
-# routing move the leaves by a few ps from the clock tree run that measured
-# it. The layout check fails when a final least leaf falls below the figure.
-set latency_guard 10
-if {$port_latency > 0} {
-  set port_latency [expr {$port_latency - $latency_guard}]
 }
 
 create_clock -name clk_port -period $clk_period
@@ -141,9 +138,10 @@ if {[llength $block_outputs] > 0} {
 # same port name, which sre_top keeps equal on both sides of every
 # unit-to-unit net.
 #
-# For hold, the source keeps its data until the hold promise after the edge,
-# which a flop's clock-to-output delay gives at BC, and the sink assumes
-# exactly that, so the two minimum delays sum to zero.
+# For hold, the sink assumes its data changes no earlier than the hold promise
+# after the edge. The source keeps its data that long plus the latency window,
+# because its own figure may lie that far below its earliest leaf. A flop's
+# clock-to-output delay at BC gives most of it.
 #
 # A few nets pass through one unit in gates only. They cross into that unit
 # early and out of it late, which leaves the unit a window of its own.
@@ -177,7 +175,7 @@ foreach port $unit_inputs {
 foreach port $unit_outputs {
   set crossing [crossing_of $port $crossing_time $crossing_exceptions]
   set_output_delay -clock clk_port -max [expr {$clk_period - $crossing + $crossing_margin}] $port
-  set_output_delay -clock clk_port -min [expr {-$hold_promise}] $port
+  set_output_delay -clock clk_port -min [expr {-($hold_promise + $latency_window)}] $port
 }
 
 # -----------------------------------------------------------------------------

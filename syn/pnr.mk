@@ -38,6 +38,9 @@ pnr_tiles_sre_top   := $(shell echo $$(( $(pnr_tiles_sre_heavy) + $(pnr_tiles_sr
                          $(pnr_tiles_sre_export) )))
 pnr_tiles            = $(or $(pnr_tiles_$(1)),0)
 
+# how far the least BC leaf of a layout may lie above its port clock latency
+PNR_LATENCY_WINDOW := $(shell sed -n 's/^set latency_window *\([0-9][0-9]*\).*/\1/p' $(dir $(SYNTH_CONFIG))constraints.sdc)
+
 # units that pass rst_n through one gate to a ready or valid port
 PNR_RESET_READY := sre_ingress sre_query sre_export sre_csr sre_top
 
@@ -63,6 +66,7 @@ define pnr_unit
 	   $(call pnr_flow,$(1)) finish >> $(PNR_BUILD)/$(1)/flow.log 2>&1 \
 	     || { tail -20 $(PNR_BUILD)/$(1)/flow.log >&2; exit 1; }; \
 	   python3 $(PNR_REPORT) $(if $(filter $(1),$(PNR_RESET_READY)),--reset-ready) \
+	     $(if $(PNR_LATENCY_WINDOW),--latency-window $(PNR_LATENCY_WINDOW)) \
 	     $(PNR_BUILD)/$(1) > $(PNR_BUILD)/$(1)/summary.txt \
 	     || { cat $(PNR_BUILD)/$(1)/summary.txt; exit 1; }; \
 	   cat $(PNR_BUILD)/$(1)/summary.txt \
