@@ -331,10 +331,11 @@ The block is laid out unit by unit, and the ports of a unit stand in for its
 neighbours. The block is assumed to get one balanced clock tree, in which the
 earliest register leaves of every unit sit at the same insertion delay. The
 port delays of a unit layout are therefore referenced to a virtual clock
-whose source latency is the least clock insertion delay measured at the
-unit's own flops, less 10 ps, so a neighbouring flop launches no earlier than
-the unit's earliest flop. The layout check fails when the least leaf of the
-final layout at BC falls below that latency.
+whose source latency is the least clock insertion delay of the unit's own
+flops at BC, so a neighbouring flop launches no earlier than the unit's
+earliest flop. Each figure is taken 5 ps below the least leaf of a final
+layout of the unit, and the layout check fails unless the least BC leaf of
+the final layout lies between the figure and the figure plus 10 ps.
 
 Ports named like the ports of the whole block (``rst_n``, ``irq``,
 ``s_axis_*``, ``m_axis_*``, ``s_axil_*`` and ``m_axi_*``) keep the budget of
@@ -346,9 +347,10 @@ A unit-to-unit net crosses the boundary at one time in the cycle. The source
 must deliver 100 ps before that time and the sink assumes arrival 100 ps
 after it, so the two layouts of a path leave 200 ps of the period for the
 top-level wire and for the leaves of the units, which the tree can align at
-one corner only. For hold the source keeps its data 40 ps past the edge,
-which a flop's clock-to-output delay gives at BC, and the sink assumes
-exactly that. The crossing times are listed in the following table.
+one corner only. For hold the sink assumes its data changes no earlier than
+40 ps after the edge, and the source keeps its data 50 ps past the edge,
+because its own figure may lie up to 10 ps below its earliest leaf. A flop's
+clock-to-output delay at BC gives most of it. The crossing times are listed in the following table.
 
 ==================================  ========  =====================================
 Nets                                Crossing  Reason

@@ -562,8 +562,8 @@ progress. The findings are listed in the following table.
        pads its inputs at WC by the depth of its leaves below the BC figure.
        The light layout took 2,124 hold buffers, 340 of them on input nets.
      - Moderate
-     - The source promises 40 ps of hold, which a flop's clock-to-output
-       delay gives at BC, and the sink assumes it.
+     - The sink assumes no change before 40 ps after the edge, and the
+       source keeps its data at least that long (UB-6).
      - ``make pnr`` of every unit.
    * - UB-5
      - The whole block times its ports from the ideal clock and a unit from
@@ -578,8 +578,10 @@ progress. The findings are listed in the following table.
        SDC figure of 70 ps, which makes every input hold check optimistic by
        the difference.
      - Minor
-     - The SDC takes each figure 10 ps low, and the layout check fails when
-       the least BC leaf of the final layout falls below it.
+     - Each figure is taken from a final layout, 5 ps below its least BC
+       leaf, and the layout check fails unless the least BC leaf lies
+       between the figure and the figure plus 10 ps. The source keeps its
+       data those 10 ps longer.
      - ``make pnr`` of every unit.
    * - UB-7
      - ``m_axi_wlast`` is gated with ``rst_n`` but the layout check did not
