@@ -50,7 +50,7 @@ set unit_latencies {
   sre_heavy    183  "clock tree run at the layout sizes, 219 ps, less 13% and 5 ps"
   sre_export   255  "clock tree run at the layout sizes, 265 ps, less 10 ps"
   sre_hash     221  "clock tree run at the layout sizes, 231 ps, less 10 ps"
-  sre_csr       72  "clock tree run at the layout sizes, 82 ps, less 10 ps"
+  sre_csr       60  "final layout, 65.0 ps"
 }
 
 # A whole block faces logic outside it, whose tree is not known here, so its
