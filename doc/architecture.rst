@@ -333,9 +333,12 @@ earliest register leaves of every unit sit at the same insertion delay. The
 port delays of a unit layout are therefore referenced to a virtual clock
 whose source latency is the least clock insertion delay of the unit's own
 flops at BC, so a neighbouring flop launches no earlier than the unit's
-earliest flop. Each figure is taken 5 ps below the least leaf of a final
-layout of the unit, and the layout check fails unless the least BC leaf of
-the final layout lies between the figure and the figure plus 10 ps.
+earliest flop. Extraction after routing puts the leaves 13 to 22% earlier
+than the placement estimate of a clock tree run, so a figure is taken 5 ps
+below the least BC leaf of a final layout of the unit where one exists. The
+SDC names the source of each figure. The layout check fails unless the least
+BC leaf of the final layout lies between the figure and the figure plus
+10 ps.
 
 Ports named like the ports of the whole block (``rst_n``, ``irq``,
 ``s_axis_*``, ``m_axis_*``, ``s_axil_*`` and ``m_axi_*``) keep the budget of

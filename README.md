@@ -162,13 +162,14 @@ multiply driven net. `make formal` runs the SymbiYosys proofs of the sketch.
 `make mutants-ci` applies each mutant of `dv/mutants/mutants.tsv` to a copy of
 the tree and runs its test there. `.ci/run` installs what it needs, runs lint,
 elab, test, coverage, formal and the mutants, and prints the time of each
-stage. On a clean clone of 691cbcb with an empty HOME and six cores
+stage. On a clean clone of 0e534df with an empty HOME and six cores
 (`taskset -c 0-5`), so that `.ci/run` ran the tests at `-j 6` and the
-proofs at `FORMAL_JOBS=6`, it passed in 3,588 s with both blocks: lint
-36 s, elab 24 s, test 961 s, coverage 2 s and the mutants 2,565 s
+proofs at `FORMAL_JOBS=6`, it passed in 1,975 s with both blocks: lint
+17 s, elab 9 s, test 560 s, coverage 1 s and the mutants 1,388 s
 (69 mutants and the equivalence proof of M56), with the formal tasks
-(633 s) running beside the mutants. Layout runs of the small units held the
-other two cores of the machine during that run. `make synth`,
+(390 s) running beside the mutants. Layout runs of the units held the other
+two cores of the machine during that run. Later commits change only the
+latency rows of the SDC, the documents and this file. `make synth`,
 `make synth-tcpm`, `make pnr`, `make pnr-insertion`, `make size-check`,
 `make gate-x` and `make gate-test` run outside CI.
 
@@ -290,23 +291,23 @@ OpenROAD flow's ASAP7 synthesis, hierarchy kept, the fakeregfile_128x64
 tiles as black boxes) and times it with OpenSTA at the slow corner against a
 2.604 ns clock (384 MHz). Before placement the clock is ideal, wires have no
 delay and rst_n is cut, because the reset tree is not buffered yet. The
-target fails on any failing setup path. The design has 278,872 standard
-cells (38,359 um2, 40,065 flops) and 792 macros (217,949 um2). The worst
+target fails on any failing setup path. The design has 278,394 standard
+cells (38,290 um2, 40,065 flops) and 792 macros (217,949 um2). The worst
 setup slack is +0.222 ns, and no path exceeds the clock. The worst path of
 each unit is listed in the following table.
 
 | Unit | Arrival (ns) | Slack (ns) | Worst path |
 |---|---|---|---|
 | Ingress | 0.768 | 1.817 | s_axis_qry_tvalid to the merge queue head |
-| Hash | 0.601 | 1.982 | CSR read index through the 304:1 word mux to the read-back register |
+| Hash | 0.594 | 1.989 | CSR read index through the 304:1 word mux to the read-back register |
 | Heavy, RAM ports | 2.332 | 0.222 | maintenance bank select to the address pins of 64 tiles, one unbuffered gate |
 | Heavy, HF stage | 1.452 | 1.131 | window hit select, word mux and charge subtract |
-| Heavy, HW stage | 0.636 | 1.948 | write table select to the bucket word register |
-| Light | 0.756 | 1.829 | LA near-hit select to the window word register |
-| Query | 0.781 | 1.798 | m_axis_rsp_tready to the response FIFO |
+| Heavy, HW stage | 0.684 | 1.913 | write table select to the bucket word register |
+| Light | 0.751 | 1.846 | LA bank select, RAM word mux and saturating add to the LW word register |
+| Query | 0.762 | 1.821 | m_axis_rsp_tready to the response FIFO |
 | Epoch manager | 0.711 | 1.874 | bank stamp of the ingress to the bank record total |
-| Export DMA | 0.837 | 1.744 | light maintenance read bank to the zero count of the sweep |
-| CSR block | 0.684 | 1.901 | s_axil_wvalid to the write data register |
+| Export DMA | 0.833 | 1.752 | producer index through the ring-full and claim logic to the slot count register |
+| CSR block | 0.682 | 1.903 | s_axil_wvalid to the write data register |
 | Heavy tile mux | 0.355 | 2.240 | macro output through the 16:1 mux |
 | Light tile mux | 0.453 | 2.142 | macro output through the 64:1 mux |
 | Outputs | 0.374 | 1.710 | response FIFO to m_axis_rsp_tdata |
@@ -314,99 +315,88 @@ each unit is listed in the following table.
 The path with the least slack is a single gate that drives the address
 pins of a column of heavy tiles with no buffering, which placement adds. The
 light tiles take their pins from registers, so no path of the light unit has
-less than 1.829 ns of slack. The longest path of real logic is the HF stage
+less than 1.846 ns of slack. The longest path of real logic is the HF stage
 at 1.45 ns. Per unit, the hash unit takes 126,247 cells with both copies of
-the matrices (19,456 flops), the light unit 25,744 cells, and the export
-44,602 cells with its beat buffers in 24 tiles.
+the matrices (19,456 flops), the light unit 25,779 cells, and the export
+44,279 cells with its beat buffers in 24 tiles. sre_top holds no cells of its
+own.
 
-The synthesis run took 9 minutes and is not part of CI. It took the RTL of
-commit 11dc6d1, which is the RTL of this release, as did the gate-level runs
+The synthesis run took 6 minutes and is not part of CI. It took the RTL of
+commit f78cbc7, which is the RTL of this release, as did the gate-level runs
 below.
 
 ### Layout
 
 `make pnr` lays the block out unit by unit with the stock OpenROAD flow on
 ASAP7, from `syn/config.mk` and `syn/constraints.sdc`, at two sub-tables of
-128 buckets and 1,024 light counters. The whole block is 141,881 cells even
+128 buckets and 1,024 light counters. The whole block is 142,080 cells even
 at these sizes, far past the 60,000 cells after synthesis above which
 `make pnr` fails a unit without laying it out (`PNR_MAX_CELLS` in
 `syn/pnr.mk`), so no run takes sre_top. The tiles are placed as macros. A
 unit passes when every net is routed, the detailed router reports no
 violation, setup and hold slack are non-negative at the WC and BC corners,
-and, for a unit that gates a ready port with rst_n, the rst_n to port path
-is timed. `scripts/pnr_report.py` reads the flow's reports and fails on a
+the least BC leaf lies in the latency window described below, and, for a
+unit that gates a ready or valid port with rst_n, the rst_n to port path is
+timed. `scripts/pnr_report.py` reads the flow's reports and fails on a
 missing report, section or line.
 
-A unit laid out alone stands in for its neighbours at its ports. The SDC
-gives the same port budget as at the block ports (520 ps maximum and 150 ps
-minimum input delay, 520 ps and 50 ps output delay) but references it to a
-virtual clock whose source latency is the clock insertion delay of the
-unit's own register leaves, because a neighbouring source or sink sits as
-deep in the same balanced tree. The latency applies to inputs and outputs
-alike, so the outputs take the hold requirement that the inputs lose. The
-figure of each unit is the least insertion delay of its flops at the BC
-corner after a clock tree run at the layout sizes with the repair after CTS
-skipped, and it holds at both corners, because the flow reads one SDC for
-both. `make pnr-insertion UNIT=<unit>` measures it again. The measured
-insertion delays are listed in the following table (ps).
+A unit laid out alone stands in for its neighbours at its ports, as section
+5 of the [Sunrise-ES Microarchitecture](doc/architecture.rst) describes.
+Ports named like the ports of the block keep the block budget (520 ps
+maximum and 150 ps minimum input delay, 520 ps and 50 ps output delay). Every
+unit-to-unit net crosses the boundary at one time in the cycle, 1,302 ps
+after the port clock edge, or 600 and 1,300 ps for the nets that pass through
+the epoch manager's maintenance mux or the CSR write decode in gates only.
+The source must deliver 100 ps before that time and the sink assumes arrival
+100 ps after it. For hold the sink assumes no change before 40 ps after the
+edge and the source keeps its data 50 ps. The two layouts of a path thus
+claim at most the period less 200 ps, and their hold requirements overlap by
+10 ps, so a path that meets timing in both layouts meets it in the block,
+under the assumptions listed in the known issues. sre_top holds wires only,
+so every gate of the block lies in some unit layout, the `rst_n` gates of the
+ready and valid outputs included.
 
-| Unit | WC least / median / greatest | BC least / median / greatest | Latency |
+The port delays are referenced to a virtual clock whose source latency stands
+for the earliest register leaf of the unit at BC. A clock tree run at the
+layout sizes (`make pnr-insertion UNIT=<unit>`) estimates the leaves from
+placement, and extraction after routing puts them 13 to 22% earlier. Each
+figure is therefore taken 5 ps below the least BC leaf of a final layout
+where one exists, and the layout check fails unless the least BC leaf of the
+final layout lies between the figure and the figure plus 10 ps. The figures
+are listed in the following table (ps).
+
+| Unit | Clock tree run, BC least / median / greatest | Final layout, least leaf WC / BC | SDC figure |
 |---|---|---|---|
-| sre_ingress | 129.0 / 132.2 / 147.1 | 70.2 / 73.7 / 82.6 | 70 |
-| sre_query | 134.1 / 137.1 / 155.9 | 72.4 / 75.3 / 85.5 | 72 |
-| sre_epoch | 133.7 / 136.5 / 150.9 | 73.7 / 75.8 / 84.8 | 73 |
-| sre_csr | 137.0 / 140.4 / 159.8 | 82.7 / 86.7 / 99.5 | 82 |
-| sre_light | 221.5 / 236.1 / 266.9 | 138.2 / 149.8 / 173.5 | 138 |
-| sre_heavy | 330.5 / 343.2 / 391.5 | 219.1 / 231.1 / 270.1 | 219 |
-| sre_hash | 348.4 / 360.1 / 391.9 | 231.0 / 241.3 / 264.5 | 231 |
-| sre_export | 386.0 / 414.4 / 469.4 | 265.3 / 290.2 / 337.0 | 265 |
+| sre_ingress | 70.2 / 73.7 / 82.6 | 120.9 / 61.3 | 60 |
+| sre_query | 72.4 / 75.3 / 85.5 | 124.2 / 62.5 | 62 |
+| sre_epoch | 73.7 / 75.8 / 84.8 | 124.5 / 63.8 | 58 |
+| sre_csr | 82.7 / 86.7 / 99.5 | 117.8 / 64.3 | 60 |
+| sre_light | 138.2 / 149.8 / 173.5 | 188.8 / 107.5 | 102 |
+| sre_heavy | 219.1 / 231.1 / 270.1 | none | 166, estimated |
+| sre_hash | 231.0 / 241.3 / 264.5 | none | 175, estimated |
+| sre_export | 265.3 / 290.2 / 337.0 | none | 202, estimated |
 
-With this budget the flow's own hold repair after CTS stays within its
-buffer limit. The export needs 730 hold buffers, where the same budget
-referenced to an ideal clock took 13,751. From f293398 on, `syn/config.mk`
-sets `HOLD_SLACK_MARGIN` to 20 ps, and every layout row of an earlier commit
-ran with hold repaired to the flow's default margin of 0 ps. The layout
-results are listed in the following table (slack in ns), each with the
-commit that the run took.
+`syn/config.mk` repairs hold to 20 ps of slack, because the detailed routes
+after the last repair are never repaired. The layout results are listed in
+the following table (slack in ns), each with the commit that the run took.
+Later commits change only the latency rows of other units in the SDC, the
+documents and this file.
 
-| Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | DRC | rst_n to port slack WC / BC | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| sre_ingress | 691cbcb | 2,642 | 0 | 34.6 x 34.6 | 1.290 / 1.429 | 0.071 / 0.034 | 0 | 1.290 / 1.429 | pass |
-| sre_query | 691cbcb | 2,974 | 0 | 34.5 x 34.5 | 1.255 / 1.509 | 0.103 / 0.051 | 0 | | pass |
-| sre_epoch | 691cbcb | 3,654 | 0 | 38.6 x 38.6 | 1.341 / 1.504 | 0.098 / 0.049 | 0 | | pass |
-| sre_csr | a4a071d | 6,273 | 0 | 50.6 x 50.6 | 1.114 / 1.362 | 0.096 / 0.048 | 0 | 1.345 / 1.435 | pass |
-| sre_export | ef9bd76 | 37,044 | 16 | 157.4 x 157.4 | 1.046 / 1.501 | 0.044 / 0.020 | 0 | | pass |
-| sre_light | f9e0d83 | 13,489 | 4 | 89.2 x 89.2 | 1.033 / 1.524 | 0.048 / 0.010 | 0 | | pass |
-| sre_heavy | 2f05eca | 23,252 | 16 | 141.1 x 141.1 | 0.762 / 1.737 | 0.042 / 0.005 | 0 | | pass |
-| sre_hash | f9e0d83 | 55,416 | 0 | 142.8 x 142.8 | 0.788 / 1.326 | 0.124 / 0.035 | 0 | | pass |
+| Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | Hold buffers | DRC | rst_n to port slack WC / BC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| sre_ingress | ad6ca3b | 2,655 | 0 | 34.6 x 34.6 | 0.479 / 0.595 | 0.038 / 0.017 | 13 | 0 | 1.321 / 1.459 | pass |
+| sre_query | ad6ca3b | 2,951 | 0 | 34.2 x 34.2 | 0.410 / 0.621 | 0.027 / 0.038 | 13 | 0 | 1.437 / 1.505 | pass |
+| sre_epoch | ad6ca3b | 3,678 | 0 | 38.6 x 38.6 | 0.271 / 0.418 | 0.032 / 0.022 | 22 | 0 | | pass |
+| sre_csr | 0e534df | 6,283 | 0 | 50.3 x 50.3 | 0.140 / 0.334 | 0.037 / 0.023 | 31 | 0 | 1.284 / 1.419 | pass |
+| sre_light | 0e534df | 14,221 | 4 | 89.2 x 89.2 | 0.293 / 0.730 | 0.042 / 0.017 | 2,100 | 0 | | pass |
 
-The RTL of every unit is that of this release. After ef9bd76 the matrices
-moved into the hash unit (a4a071d), and after 2f05eca the RAM wrapper gained
-its registered inputs, which only the light rows use (11dc6d1). With the
-option off the wrapper builds the same logic as before. The layout of
-sre_light with registered tile pins at 11dc6d1 failed hold at BC by 7 ps on
-a flop that drives a tile address pin, because the detailed routes after the
-last hold repair took more than the repair had left. With hold repaired to
-20 ps of slack (f293398) and the port clock latency of 138 ps that a clock
-tree run gives with the registered tile pins (04e0fac), the light row above
-passes. Later commits change no RTL but comments. The runs of sre_ingress,
-sre_query and sre_epoch at 691cbcb, with the 20 ps hold margin, gave the
-same figures as their runs at ef9bd76 without it. A run of sre_csr at
-691cbcb was stopped in detailed routing with two violations left after
-35 minutes, so its row is the run at a4a071d, before the 20 ps margin.
-
-sre_hash, with both copies of the matrices, is 56,751 cells after synthesis
-at the layout sizes (8,948 flops). Its layout needed 53 hold buffers, where
-the layout of release 1.0, with the matrices in sre_csr and the port budget
-referenced to an ideal clock, needed 25,116. Its detailed routing took 1.6
-hours with a peak of 19.8 GB (`make pnr UNIT=sre_hash` with
-`PNR_THREADS=8`). A run at 2f05eca did not finish detailed routing and gave
-no figures.
+sre_heavy, sre_hash and sre_export have no layout with the SDC of this
+release (see the known issues).
 
 ### Gate level
 
 `make gate-x` synthesizes sre_top at the layout sizes with the flow
-(141,881 cells with 36 tiles), starts the netlist from X in Icarus, and
+(142,080 cells with 36 tiles), starts the netlist from X in Icarus, and
 checks that every valid, ready, response and interrupt output (15 outputs)
 is known in the last reset cycle and the 4,000 cycles after it. It passed.
 `make gate-test` runs the top-level test `small_smoke` on the same netlist in
@@ -431,7 +421,7 @@ model, and fails on any cycle after initialization in which
 | Event rate, m_axis_evt ready | every one of 48,625 events left exactly 11 cycles after its record, events in consecutive cycles included | one per cycle | `make test-tcpm-traffic_bulk` |
 | One-cycle round trip (data and acknowledgment in consecutive cycles) | sampled with a round-trip time of 1 | must match | `make test-tcpm-ack_distance` |
 | Initialization after reset | `max(CONN_ENTRIES, TRACK_SLOTS)` cycles (4,096 at the default size and 32 in the reduced build) | | `make test-tcpm-first_cycle`, `make test-tcpm-small_first_cycle` |
-| Bit-exact match with the reference model | every event and counter of 25 top-level tests, every output of the connection and tracker unit tests | bit-exact | `make test` |
+| Bit-exact match with the reference model | every event and counter of 26 top-level tests, every output of the connection and tracker unit tests | bit-exact | `make test` |
 
 Against the traffic generator's ground truth, every round-trip sample
 equalled the time difference of its data record and its acknowledgment, no
@@ -507,9 +497,27 @@ Each item below is a gap, a missed target or a weakness of the design as it
 stands, with its reason.
 
 - Every unit is laid out alone at the reduced layout sizes, and no run takes
-  the whole block, because sre_top is 141,881 cells at those sizes, past the
+  the whole block, because sre_top is 142,080 cells at those sizes, past the
   60,000 cells that `make pnr` takes. The timing between units rests on the
-  port budget of the SDC.
+  crossing times of the SDC, which assume a top-level clock tree that aligns
+  the earliest register leaves of every unit at one corner, and a top-level
+  wire between two units that fits in the 200 ps left by the crossing
+  margins. No top-level tree or wire has been built or timed, and the port
+  load of a unit output is one pin, so no driver is sized for that wire.
+- sre_hash and sre_export have no passing layout with the SDC of this
+  release, so the paths into and out of them are not signed off, and the
+  port clock latencies of sre_heavy, sre_hash and sre_export are estimates.
+  The layout of sre_export stopped after CTS, where hold repair reached the
+  flow's buffer limit with 7,717 buffers and 2,353 endpoints still short of
+  the 20 ps margin, the worst by 24 ps. Its inputs are held at WC against the
+  202 ps latency taken for BC, while its least leaf sat at 386 ps at WC in
+  the clock tree run (UB-4). A port delay referenced to a clock pin of the
+  unit itself would follow the leaves in both corners, but it is not tried. sre_hash has not been laid out with this budget. A run with
+  an earlier form of it was stopped by the machine's memory limit in
+  detailed routing, where its last passing layout took 1.6 hours and
+  19.8 GB. The last passing layouts of both units used the previous port
+  budget, which did not compose across a unit boundary (design review
+  finding UB-1).
 - Cardinality from the exported zero counts alone misses the 3% target on
   all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
   counting plus the unflagged heavy entries, which is within 0.8%.
@@ -530,21 +538,19 @@ stands, with its reason.
   being worked off. No full-size layout of the light part has been run
   since.
 - The flow reads one SDC at both corners, so the port clock latency of a
-  unit layout is the least insertion delay of its flops at BC. At WC those
-  flops sit 55 to 121 ps deeper (the insertion table under Layout), which
-  eases the setup of input paths and the hold of output paths at WC by that
-  difference. The setup slack of every passing unit at WC is far larger
-  (at least 0.762 ns), but its hold slack at WC is not (0.042 ns for
-  sre_heavy), so a hold shortfall of an output path at WC could be hidden. At BC, the corner
-  where hold is tightest, the figure is the measured one.
+  unit layout is taken from its leaves at BC. At WC the leaves sit deeper
+  (the least leaf table under Layout), which makes the input hold checks at
+  WC pessimistic by the difference and costs hold buffers (2,100 in
+  sre_light). The differences between units at WC are covered by the
+  crossing margins.
 - The hash unit takes 126,247 of the block's 278,872 cells in `make synth`,
   with 19,456 matrix flops. The ASAP7 library has no flop with an enable or
   a synchronous reset, so each matrix bit also takes a multiplexer and a
   gate, by count some 39,000 cells. Clock gates on the shadow words and on
   the active copy would remove most of them, but they are a change of the
   plan and have not been made.
-- CI took 3,588 s on six cores, against an aim of half an hour. The
-  mutants took 2,565 s of it, and the seven mutants of the matrix port, the
+- CI took 1,975 s on six cores, against an aim of half an hour. The
+  mutants took 1,388 s of it, and the seven mutants of the matrix port, the
   CSR unit's matrix range and the RAM wrapper each rebuild a unit testbench.
 - The composed row sum closes without bound only with the heavy half taken
   as proved by heavy_prove. With the heavy half asserted as well it is a
