@@ -363,7 +363,9 @@ placement, and extraction after routing puts them 13 to 22% earlier. Each
 figure is therefore taken 5 ps below the least BC leaf of a final layout
 where one exists, and the layout check fails unless the least BC leaf of the
 final layout lies between the figure and the figure plus 10 ps. The figures
-are listed in the following table (ps).
+of sre_ingress and sre_query are those of the clock tree run less 10 ps,
+which lie in that window. The figures are listed in the following table
+(ps).
 
 | Unit | Clock tree run, BC least / median / greatest | Final layout, least leaf WC / BC | SDC figure |
 |---|---|---|---|
