@@ -540,7 +540,8 @@ progress. The findings are listed in the following table.
      - Every unit-to-unit net crosses at one time in the cycle, which bounds
        the source and the sink for setup, and the minimum delays of both
        sides sum to zero.
-     - ``make pnr`` of every unit.
+     - ``make pnr`` of every unit, where sre_export and sre_hash have no
+       passing run yet.
    * - UB-2
      - The tree can align the earliest leaves of all units at one corner
        only. With the tree aligned at WC, csr's leaves sit 54 ps and export's
@@ -548,7 +549,8 @@ progress. The findings are listed in the following table.
        66 ps after the time export assumes.
      - Moderate
      - A margin of 100 ps on each side of every crossing.
-     - ``make pnr`` of every unit.
+     - ``make pnr`` of every unit, where sre_export and sre_hash have no
+       passing run yet.
    * - UB-3
      - Source and sink meet at the boundary in the same instant, with no
        time for the top-level wire. A BUFx2 takes 110 ps into 150 um of wire
@@ -556,7 +558,8 @@ progress. The findings are listed in the following table.
      - Moderate
      - The same margin. The port load stays at one pin, so the driver is not
        sized for the wire.
-     - ``make pnr`` of every unit.
+     - ``make pnr`` of every unit, where sre_export and sre_hash have no
+       passing run yet.
    * - UB-4
      - With a minimum input delay of zero against the BC latency, every sink
        pads its inputs at WC by the depth of its leaves below the BC figure.
@@ -564,7 +567,8 @@ progress. The findings are listed in the following table.
      - Moderate
      - The sink assumes no change before 40 ps after the edge, and the
        source keeps its data at least that long (UB-6).
-     - ``make pnr`` of every unit.
+     - ``make pnr`` of every unit, where sre_export and sre_hash have no
+       passing run yet.
    * - UB-5
      - The whole block times its ports from the ideal clock and a unit from
        its earliest leaf, so the two disagree on where a block port's budget
@@ -582,10 +586,11 @@ progress. The findings are listed in the following table.
        leaf, and the layout check fails unless the least BC leaf lies
        between the figure and the figure plus 10 ps. The source keeps its
        data those 10 ps longer.
-     - ``make pnr`` of every unit.
+     - ``make pnr`` of every unit, where sre_export and sre_hash have no
+       passing run yet.
    * - UB-7
      - ``m_axi_wlast`` is gated with ``rst_n`` but the layout check did not
        time it from ``rst_n``.
      - Minor
      - The check includes it.
-     - ``make pnr UNIT=sre_export``.
+     - ``make pnr UNIT=sre_export``, which has no passing run yet.
