@@ -39,8 +39,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Latency of each unit in ps, with its source. Extraction after routing puts
 # the leaves 13 to 22% earlier than the placement estimate of a clock tree run,
 # so a figure is taken from a final layout where one exists, 5 ps below its
-# least BC leaf, and is estimated from a clock tree run otherwise. The layout check fails unless the least BC leaf of the final
-# layout lies between the figure and the figure plus latency_window.
+# least BC leaf, and is estimated from a clock tree run otherwise. The layout
+# check fails unless the least BC leaf of the final layout lies between the
+# figure and the figure plus latency_window.
 set latency_window 10
 set unit_latencies {
   sre_ingress   60  "clock tree run at the layout sizes, 70 ps, less 10 ps"
