@@ -37,7 +37,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # its ideal network latency but keeps its source latency.
 #
 # Latency of each unit in ps, with its source. Extraction after routing puts
-# the leaves 13 to 22% earlier than the placement estimate of a clock tree run,
+# the leaves 13 to 32% earlier than the placement estimate of a clock tree run,
 # so a figure is taken from a final layout where one exists, 5 ps below its
 # least BC leaf, and is estimated from a clock tree run otherwise. The layout
 # check fails unless the least BC leaf of the final layout lies between the
@@ -48,7 +48,7 @@ set unit_latencies {
   sre_query     62  "clock tree run at the layout sizes, 72 ps, less 10 ps"
   sre_epoch     58  "final layout, 62.8 ps"
   sre_light    102  "final layout, 107.5 ps"
-  sre_heavy    166  "estimate, clock tree run at the layout sizes, 219 ps, less 22% and 5 ps"
+  sre_heavy    144  "final layout, 149.8 ps"
   sre_export   202  "estimate, clock tree run at the layout sizes, 265 ps, less 22% and 5 ps"
   sre_hash     175  "estimate, clock tree run at the layout sizes, 231 ps, less 22% and 5 ps"
   sre_csr       60  "final layout, 65.0 ps"
