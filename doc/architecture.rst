@@ -333,7 +333,7 @@ earliest register leaves of every unit sit at the same insertion delay. The
 port delays of a unit layout are therefore referenced to a virtual clock
 whose source latency is the least clock insertion delay of the unit's own
 flops at BC, so a neighbouring flop launches no earlier than the unit's
-earliest flop. Extraction after routing puts the leaves 13 to 22% earlier
+earliest flop. Extraction after routing puts the leaves 13 to 32% earlier
 than the placement estimate of a clock tree run, so a figure is taken 5 ps
 below the least BC leaf of a final layout of the unit where one exists. The
 SDC names the source of each figure. The layout check fails unless the least

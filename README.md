@@ -359,7 +359,7 @@ ready and valid outputs included.
 The port delays are referenced to a virtual clock whose source latency stands
 for the earliest register leaf of the unit at BC. A clock tree run at the
 layout sizes (`make pnr-insertion UNIT=<unit>`) estimates the leaves from
-placement, and extraction after routing puts them 13 to 22% earlier. Each
+placement, and extraction after routing puts them 13 to 32% earlier. Each
 figure is therefore taken 5 ps below the least BC leaf of a final layout
 where one exists, and the layout check fails unless the least BC leaf of the
 final layout lies between the figure and the figure plus 10 ps. The figures
