@@ -374,7 +374,7 @@ which lie in that window. The figures are listed in the following table
 | sre_epoch | 73.7 / 75.8 / 84.8 | 124.5 / 63.8 | 58 |
 | sre_csr | 82.7 / 86.7 / 99.5 | 117.8 / 64.3 | 60 |
 | sre_light | 138.2 / 149.8 / 173.5 | 188.8 / 107.5 | 102 |
-| sre_heavy | 219.1 / 231.1 / 270.1 | none | 166, estimated |
+| sre_heavy | 219.1 / 231.1 / 270.1 | 255.3 / 152.8 | 144 |
 | sre_hash | 231.0 / 241.3 / 264.5 | none | 175, estimated |
 | sre_export | 265.3 / 290.2 / 337.0 | none | 202, estimated |
 
@@ -391,9 +391,10 @@ documents and this file.
 | sre_epoch | ad6ca3b | 3,678 | 0 | 38.6 x 38.6 | 0.271 / 0.418 | 0.032 / 0.022 | 22 | 0 | | pass |
 | sre_csr | 0e534df | 6,283 | 0 | 50.3 x 50.3 | 0.140 / 0.334 | 0.037 / 0.023 | 31 | 0 | 1.284 / 1.419 | pass |
 | sre_light | 0e534df | 14,221 | 4 | 89.2 x 89.2 | 0.293 / 0.730 | 0.042 / 0.017 | 2,100 | 0 | | pass |
+| sre_heavy | 9b04e12 | 25,509 | 16 | 141.1 x 141.1 | 0.352 / 0.760 | 0.054 / 0.021 | 2,362 | 0 | | pass |
 
-sre_heavy, sre_hash and sre_export have no layout with the SDC of this
-release (see the known issues).
+sre_hash and sre_export have no passing layout with the SDC of this release
+(see the known issues).
 
 ### Gate level
 
@@ -507,8 +508,8 @@ stands, with its reason.
   margins. No top-level tree or wire has been built or timed, and the port
   load of a unit output is one pin, so no driver is sized for that wire.
 - sre_hash and sre_export have no passing layout with the SDC of this
-  release, so the paths into and out of them are not signed off, and the
-  port clock latencies of sre_heavy, sre_hash and sre_export are estimates.
+  release, so the paths into and out of them are not signed off, and their
+  port clock latencies are estimates.
   The layout of sre_export stopped after CTS, where hold repair reached the
   flow's buffer limit with 7,717 buffers and 2,353 endpoints still short of
   the 20 ps margin, the worst by 24 ps. Its inputs are held at WC against the
@@ -543,8 +544,8 @@ stands, with its reason.
   unit layout is taken from its leaves at BC. At WC the leaves sit deeper
   (the least leaf table under Layout), which makes the input hold checks at
   WC pessimistic by the difference and costs hold buffers (2,100 in
-  sre_light). The differences between units at WC are covered by the
-  crossing margins.
+  sre_light and 2,362 in sre_heavy). The differences between units at WC
+  are covered by the crossing margins.
 - The hash unit takes 126,247 of the block's 278,872 cells in `make synth`,
   with 19,456 matrix flops. The ASAP7 library has no flop with an enable or
   a synchronous reset, so each matrix bit also takes a multiplexer and a
