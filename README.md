@@ -168,8 +168,8 @@ proofs at `FORMAL_JOBS=6`, it passed in 1,975 s with both blocks: lint
 17 s, elab 9 s, test 560 s, coverage 1 s and the mutants 1,388 s
 (69 mutants and the equivalence proof of M56), with the formal tasks
 (390 s) running beside the mutants. Layout runs of the units held the other
-two cores of the machine during that run. Later commits change only the
-latency rows of the SDC, the documents and this file. `make synth`,
+two cores of the machine during that run. Later commits change only
+comments and latency rows of the SDC, the documents and this file. `make synth`,
 `make synth-tcpm`, `make pnr`, `make pnr-insertion`, `make size-check`,
 `make gate-x` and `make gate-test` run outside CI.
 
@@ -381,8 +381,8 @@ which lie in that window. The figures are listed in the following table
 `syn/config.mk` repairs hold to 20 ps of slack, because the detailed routes
 after the last repair are never repaired. The layout results are listed in
 the following table (slack in ns), each with the commit that the run took.
-Later commits change only the latency rows of other units in the SDC, the
-documents and this file.
+Later commits change only comments and the latency rows of other units in
+the SDC, the documents and this file.
 
 | Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | Hold buffers | DRC | rst_n to port slack WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
