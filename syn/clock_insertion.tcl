@@ -3,6 +3,7 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] leaf_arrival.tcl]
 load_design 4_cts.odb 4_cts.sdc
 set_propagated_clock [get_clocks clk]
 
@@ -15,19 +16,7 @@ proc fail {message} {
   exit 1
 }
 
-# -----------------------------------------------------------------------------
-# Register leaves
-# -----------------------------------------------------------------------------
-# The RAM tiles hang on the same tree but are left out, because a port of the
-# unit never faces a tile.
-set leaves {}
-foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
-  set inst [get_cells -of_objects $pin]
-  if {[get_property $inst is_memory] || [get_property $inst is_macro]} {
-    continue
-  }
-  lappend leaves $pin
-}
+set leaves [register_leaves]
 if {[llength $leaves] == 0} {
   fail "no flip-flop clock pin on clk"
 }
@@ -35,10 +24,8 @@ if {[llength $leaves] == 0} {
 # -----------------------------------------------------------------------------
 # Arrival per corner
 # -----------------------------------------------------------------------------
-# report_arrival is the only command that gives the arrival of one pin at one
-# corner, so its line for the rising clock edge is read back. The least and
-# the median are taken from the early arrival of each leaf and the greatest
-# from its late arrival. The least at BC is the port clock latency of the SDC,
+# The least and the median are taken from the early arrival of each leaf and
+# the greatest from its late arrival. The least at BC is the port clock latency of the SDC,
 # and the greatest bounds the capture edge that an input hold check sees.
 proc median {values} {
   set sorted [lsort -real $values]
@@ -51,20 +38,17 @@ proc median {values} {
 }
 
 set design [current_design]
-set number {-?[0-9]+(?:\.[0-9]+)?}
 
 foreach corner $::env(CORNERS) {
   set early {}
   set late {}
   foreach pin $leaves {
-    sta::redirect_string_begin
-    report_arrival -scene $corner -digits 2 $pin
-    set text [sta::redirect_string_end]
-    if {![regexp -line "^\\(clk \\^\\) r ($number):($number) " $text -> early_arrival late_arrival]} {
+    set arrival [leaf_arrival $pin $corner]
+    if {[llength $arrival] != 2} {
       fail "no rising clock arrival at [get_full_name $pin] for $corner"
     }
-    lappend early $early_arrival
-    lappend late $late_arrival
+    lappend early [lindex $arrival 0]
+    lappend late [lindex $arrival 1]
   }
 
   puts [format "clock_insertion %s %s leaves %d least %.1f median %.1f greatest %.1f" \

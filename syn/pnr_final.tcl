@@ -2,6 +2,8 @@
 # pnr_final.tcl : corner slacks and routed nets after the final report
 # =============================================================================
 
+source [file join [file dirname [file normalize [info script]]] leaf_arrival.tcl]
+
 set report_file $::env(REPORTS_DIR)/6_pnr_check.rpt
 set report [open $report_file w]
 
@@ -44,25 +46,20 @@ if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
 # -----------------------------------------------------------------------------
 # The port clock latency of the SDC must not exceed the least insertion delay
 # of the register leaves, or every input hold check is optimistic by the
-# difference. report_arrival is read back as in clock_insertion.tcl.
-set leaf_number {-?[0-9]+(?:\.[0-9]+)?}
+# difference.
+set leaves [register_leaves]
 foreach corner $::env(CORNERS) {
   set least ""
   set count 0
-  foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
-    set inst [get_cells -of_objects $pin]
-    if {[get_property $inst is_memory] || [get_property $inst is_macro]} {
-      continue
-    }
-    sta::redirect_string_begin
-    report_arrival -scene $corner -digits 2 $pin
-    set text [sta::redirect_string_end]
-    if {![regexp -line "^\\(clk \\^\\) r ($leaf_number):$leaf_number " $text -> early]} {
+  foreach pin $leaves {
+    set arrival [leaf_arrival $pin $corner]
+    if {[llength $arrival] != 2} {
       puts $report "leaves $corner unread [get_full_name $pin]"
       set least ""
       break
     }
     incr count
+    set early [lindex $arrival 0]
     if {$least eq "" || $early < $least} {
       set least $early
     }
