@@ -84,36 +84,39 @@ def layout_check(work):
         if not found:
             raise ReportError(f"{path} has a reset path line it cannot read: {rest}")
         reset[corner] = [float(value) / 1000.0 for value in found.groups()]
+    reference = {}
     leaves = {}
     for corner in CORNERS:
+        if re.search(rf"^reference {corner} unread", text, re.MULTILINE):
+            raise ReportError(f"{path} could not read the reference pin arrival at {corner}")
         if re.search(rf"^leaves {corner} unread ", text, re.MULTILINE):
             raise ReportError(f"{path} could not read a leaf arrival at {corner}")
-        found = match_lines(text, rf"^leaves {corner}\s+count (\d+) least {number}\s*$",
+        found = match_lines(text, rf"^reference {corner}\s+early {number} late {number} pin (\S+)\s*$",
+                            path, f"reference pin line of corner {corner}")[-1]
+        reference[corner] = (float(found[0]), float(found[1]), found[2])
+        found = match_lines(text, rf"^leaves {corner}\s+count (\d+) least {number} "
+                            rf"greatest {number}\s*$",
                             path, f"leaf insertion line of corner {corner}")[-1]
-        leaves[corner] = (int(found[0]), float(found[1]))
-    return corners, [int(value) for value in nets], cells, die, reset, leaves
+        leaves[corner] = (int(found[0]), float(found[1]), float(found[2]))
+    return corners, [int(value) for value in nets], cells, die, reset, reference, leaves
 
 
-def port_latency(work):
+def port_references(work):
     path = work / "results" / PLATFORM_PATH / "6_final.sdc"
     text = read(path)
-    # the port clock is the one created without a source
-    names = match_lines(text, r"^create_clock -name (\S+) -period \S+\s*$", path,
-                        "virtual clock")
-    if len(names) != 1:
-        raise ReportError(f"{path} has {len(names)} virtual clocks where one is expected")
-    values = re.findall(rf"^set_clock_latency\s+(?:-\w+\s+)*(-?\d+(?:\.\d+)?)\s+"
-                        rf"\[get_clocks \{{{re.escape(names[0])}\}}\]\s*$", text, re.MULTILINE)
-    if not values:
-        raise ReportError(f"{path} has no latency on the virtual clock {names[0]}")
-    return names[0], sorted({float(value) for value in values})
+    delays = re.findall(r"^set_(?:input|output)_delay\b.*$", text, re.MULTILINE)
+    if not delays:
+        raise ReportError(f"{path} has no port delay")
+    counted = [line for line in delays if "-reference_pin" in line]
+    pins = set(re.findall(r"-reference_pin \[get_pins \{?([^\]\}]+?)\}?\]", text))
+    return len(delays), len(counted), pins
 
 
-def final_report(work, reset_ready, latency_window):
+def final_report(work, reset_ready):
     read(work / "logs" / PLATFORM_PATH / "6_report.log")
-    latency_clock, latencies = port_latency(work)
+    delays, counted, pins = port_references(work)
     drc = route_drc(work)
-    corners, (signal_nets, routed_nets), cells, die, reset, leaves = layout_check(work)
+    corners, (signal_nets, routed_nets), cells, die, reset, reference, leaves = layout_check(work)
 
     # a unit whose ports are not gated with rst_n has no such path to time
     if reset_ready:
@@ -123,14 +126,14 @@ def final_report(work, reset_ready, latency_window):
         reset = {corner: timing for corner, timing in reset.items() if timing is not None}
     failures = [f"rst_n to ready not timed at {corner}"
                 for corner, timing in reset.items() if timing is None]
-    # the port clock lies at most the window below the earliest leaf at BC
-    if leaves["BC"][1] < max(latencies):
-        failures.append(f"least BC leaf insertion {leaves['BC'][1]:.1f} ps below the "
-                        f"port clock latency {max(latencies):.1f} ps")
-    elif leaves["BC"][1] > min(latencies) + latency_window:
-        failures.append(f"least BC leaf insertion {leaves['BC'][1]:.1f} ps more than "
-                        f"{latency_window:.0f} ps above the port clock latency "
-                        f"{min(latencies):.1f} ps")
+    # every port delay of a unit is counted from its reference pin
+    if counted != delays:
+        failures.append(f"{delays - counted} of {delays} port delays not counted from "
+                        f"the reference pin")
+    # the layout check reads the arrival of the same pin that the SDC names
+    if pins != {reference["BC"][2]}:
+        failures.append(f"the SDC counts from {', '.join(sorted(pins)) or 'no pin'} where the "
+                        f"layout check reads {reference['BC'][2]}")
     if routed_nets != signal_nets:
         failures.append(f"{signal_nets - routed_nets} nets unrouted")
     if drc != 0:
@@ -142,10 +145,12 @@ def final_report(work, reset_ready, latency_window):
             failures.append(f"hold slack {hold_ws:.3f} ns at {corner}")
 
     print(f"Unit               {work.name}")
-    print(f"Port clock latency {' / '.join(f'{value:.1f}' for value in latencies)} ps "
-          f"({latency_clock})")
-    print(f"Least leaf         {' / '.join(f'{leaves[corner][1]:.1f}' for corner in CORNERS)} ps "
+    print(f"Reference pin      {reference['BC'][2]}")
+    print(f"Reference arrival  {' / '.join(f'{reference[corner][0]:.1f}' for corner in CORNERS)} ps "
+          f"({' / '.join(CORNERS)})")
+    print(f"Leaves             {' / '.join(f'{leaves[corner][1]:.1f} to {leaves[corner][2]:.1f}' for corner in CORNERS)} ps "
           f"({' / '.join(CORNERS)}, {leaves['BC'][0]} leaves)")
+    print(f"Port delays        {counted} of {delays} from the reference pin")
     print(f"Routed nets        {routed_nets} of {signal_nets}")
     print(f"DRC violations     {drc}")
     print("Corner             setup WNS  setup TNS   hold WNS   hold TNS (ns)")
@@ -174,8 +179,6 @@ def main():
                         help="tile count that the sizes give")
     parser.add_argument("--reset-ready", action="store_true",
                         help="the unit passes rst_n to a ready port")
-    parser.add_argument("--latency-window", type=float,
-                        help="ps by which the least BC leaf may lie above the port clock latency")
     args = parser.parse_args()
 
     try:
@@ -191,9 +194,7 @@ def main():
                       f"{args.max_cells} that one layout run can route", file=sys.stderr)
                 return 1
             return 0
-        if args.latency_window is None:
-            raise ReportError("the latency window of the SDC is not given")
-        return 0 if final_report(args.work, args.reset_ready, args.latency_window) else 1
+        return 0 if final_report(args.work, args.reset_ready) else 1
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1

@@ -67,9 +67,8 @@ export SDC_FILE             = $(SYN_DIR)/constraints.sdc
 # The SDC times rst_n only in a layout run, where the reset tree is buffered
 export SRE_RESET_TIMED      = $(if $(PNR_UNIT),1,0)
 
-# make pnr-insertion sets this to 1 for the clock tree run that measures the
-# port clock latency of a unit, which the SDC cannot have yet
-export SRE_INSERTION_RUN    = 0
+# The SDC of a unit layout sources the leaf selection from here
+export SRE_SYN_DIR          = $(SYN_DIR)
 
 # -----------------------------------------------------------------------------
 # Macros

@@ -18,72 +18,56 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # -----------------------------------------------------------------------------
 # Port clock
 # -----------------------------------------------------------------------------
-# A unit laid out alone stands in for its neighbours at its ports. The block
-# is assumed to get one balanced tree, in which the earliest register leaves
-# of every unit sit at the same insertion delay. The port delays are therefore
-# referenced to a virtual clock whose latency is that delay as measured in the
-# unit's own tree, so a neighbour's flop launches no earlier than the unit's
-# earliest flop.
+# A unit laid out alone stands in for its neighbours at its ports. Its port
+# delays are counted from the clock arrival at one of its own register leaves,
+# the reference pin, which the timer takes at each corner from the unit's own
+# tree. The block is assumed to get a top-level tree that brings the clock to
+# the reference pins of all units within alignment of each other at each
+# corner. The figure covers the units whose leaves deepen most and least from
+# BC to WC, sre_export by 121 ps and sre_csr by 54 ps in their clock tree runs
+# (design review finding UB-2), with the tree aligned at BC.
 #
-# The flow reads this file once for WC and BC, and set_clock_latency takes an
-# early and a late value but no corner. Each figure is therefore taken from the
-# leaves at BC and serves both corners.
+# The reference pin is the clock pin of the first register leaf by name. Any
+# leaf serves, because the unit's own timing counts every other leaf from it.
+# The RAM tiles hang on the same tree but are left out.
 #
-# Before CTS the real clock is ideal at zero latency, so until then input paths
-# look tighter and output paths looser by the latency.
+# Before CTS the clock is ideal, so every leaf, the reference pin too, sits at
+# zero latency.
 #
-# The latency is given as source latency, because clock tree synthesis marks
-# every clock propagated, the virtual one too, and a propagated clock drops
-# its ideal network latency but keeps its source latency.
-#
-# Latency of each unit in ps, with its source. Extraction after routing puts
-# the leaves 13 to 32% earlier than the placement estimate of a clock tree run,
-# so a figure is taken from a final layout where one exists, 5 ps below its
-# least BC leaf, and is estimated from a clock tree run otherwise. The layout
-# check fails unless the least BC leaf of the final layout lies between the
-# figure and the figure plus latency_window.
-set latency_window 10
-set unit_latencies {
-  sre_ingress   60  "clock tree run at the layout sizes, 70 ps, less 10 ps"
-  sre_query     62  "clock tree run at the layout sizes, 72 ps, less 10 ps"
-  sre_epoch     58  "final layout, 62.8 ps"
-  sre_light    102  "final layout, 107.5 ps"
-  sre_heavy    144  "final layout, 149.8 ps"
-  sre_export   202  "estimate, clock tree run at the layout sizes, 265 ps, less 22% and 5 ps"
-  sre_hash     175  "estimate, clock tree run at the layout sizes, 231 ps, less 22% and 5 ps"
-  sre_csr       60  "final layout, 65.0 ps"
-}
-
 # A whole block faces logic outside it, whose tree is not known here, so its
-# ports keep the ideal timing of synthesis. A clock tree run that measures a
-# figure has none yet, and its tree does not depend on the port delays.
+# ports are counted from the ideal clock, as in synthesis.
+set alignment    70
 set whole_blocks {sre_top sre_tcpm_top}
-set design [current_design]
-set insertion_run [expr {[info exists ::env(SRE_INSERTION_RUN)] && $::env(SRE_INSERTION_RUN) eq "1"}]
 
-set port_latency ""
-if {$design in $whole_blocks || $insertion_run} {
-  set port_latency 0
-}
-foreach {unit latency source} $unit_latencies {
-  if {$port_latency eq "" && $unit eq $design} {
-    set port_latency $latency
+# The flow reads a copy of this file, so the leaf selection is found through
+# SRE_SYN_DIR, which the flow configuration sets.
+set reference_pin {}
+if {[current_design] ni $whole_blocks} {
+  source [file join $::env(SRE_SYN_DIR) leaf_arrival.tcl]
+  set reference_pin [reference_leaf]
+  if {$reference_pin eq {}} {
+    error "constraints.sdc: [current_design] has no register leaf on clk"
   }
 }
-if {$port_latency eq ""} {
-  error "constraints.sdc: no port clock latency for $design, measure it with make pnr-insertion UNIT=$design"
-}
 
-create_clock -name clk_port -period $clk_period
-set_clock_latency -source $port_latency [get_clocks clk_port]
+# set_input_delay or set_output_delay on clk, counted from the reference pin
+# where the design has one
+proc port_delay {command minmax delay ports} {
+  global reference_pin
+  set reference {}
+  if {$reference_pin ne {}} {
+    set reference [list -reference_pin $reference_pin]
+  }
+  $command -clock clk {*}$reference -$minmax $delay $ports
+}
 
 # -----------------------------------------------------------------------------
 # Block ports
 # -----------------------------------------------------------------------------
 # A port whose name is one of the block's own keeps the budget above, whether
 # it sits on the block or on a unit laid out alone. It is counted from the
-# clock edge at the block's earliest register leaves, which is the port clock
-# of a unit and the ideal clock of a whole block.
+# clock edge at the reference pin of a unit and at the ideal clock of a whole
+# block.
 set block_port_names {rst_n irq s_axis_* m_axis_* s_axil_* m_axi_*}
 
 proc is_block_port {port names} {
@@ -119,30 +103,29 @@ set_driving_cell -lib_cell $driving_cell [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
 
 if {[llength $block_inputs] > 0} {
-  set_input_delay  -clock clk_port -max $input_max  $block_inputs
-  set_input_delay  -clock clk_port -min $input_min  $block_inputs
+  port_delay set_input_delay  max $input_max  $block_inputs
+  port_delay set_input_delay  min $input_min  $block_inputs
 }
 if {[llength $block_outputs] > 0} {
-  set_output_delay -clock clk_port -max $output_max $block_outputs
-  set_output_delay -clock clk_port -min $output_min $block_outputs
+  port_delay set_output_delay max $output_max $block_outputs
+  port_delay set_output_delay min $output_min $block_outputs
 }
 
 # -----------------------------------------------------------------------------
 # Unit ports
 # -----------------------------------------------------------------------------
 # A net between two units crosses the boundary at one time in the cycle, after
-# the port clock edge. The source must deliver by that time less the margin,
-# and the sink assumes arrival at that time plus the margin, so the two layouts
-# of a path leave twice the margin of every period unclaimed. It covers the
-# top-level wire between the units and the leaves of the units, which the tree
-# aligns at one corner only. Both layouts take the net's crossing time from the
+# the clock edge at the reference pins. The source must deliver by that time
+# less the margin, and the sink assumes arrival at that time plus the margin,
+# so the two layouts of a path leave twice the margin of every period
+# unclaimed. It covers the alignment of the reference pins and the top-level
+# wire between the units. Both layouts take the net's crossing time from the
 # same port name, which sre_top keeps equal on both sides of every
 # unit-to-unit net.
 #
 # For hold, the sink assumes its data changes no earlier than the hold promise
-# after the edge. The source keeps its data that long plus the latency window,
-# because its own figure may lie that far below its earliest leaf. A flop's
-# clock-to-output delay at BC gives most of it.
+# after the edge at its reference pin. The source keeps its data that long
+# plus the alignment after the edge at its own reference pin.
 #
 # A few nets pass through one unit in gates only. They cross into that unit
 # early and out of it late, which leaves the unit a window of its own.
@@ -170,13 +153,13 @@ proc crossing_of {port default exceptions} {
 
 foreach port $unit_inputs {
   set crossing [crossing_of $port $crossing_time $crossing_exceptions]
-  set_input_delay  -clock clk_port -max [expr {$crossing + $crossing_margin}] $port
-  set_input_delay  -clock clk_port -min $hold_promise $port
+  port_delay set_input_delay  max [expr {$crossing + $crossing_margin}] $port
+  port_delay set_input_delay  min $hold_promise $port
 }
 foreach port $unit_outputs {
   set crossing [crossing_of $port $crossing_time $crossing_exceptions]
-  set_output_delay -clock clk_port -max [expr {$clk_period - $crossing + $crossing_margin}] $port
-  set_output_delay -clock clk_port -min [expr {-($hold_promise + $latency_window)}] $port
+  port_delay set_output_delay max [expr {$clk_period - $crossing + $crossing_margin}] $port
+  port_delay set_output_delay min [expr {-($hold_promise + $alignment)}] $port
 }
 
 # -----------------------------------------------------------------------------

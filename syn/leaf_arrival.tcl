@@ -19,6 +19,16 @@ proc register_leaves {} {
   return $leaves
 }
 
+# The reference pin of the port delays is the first register leaf by name, or
+# an empty list when the design has no register leaf
+proc reference_leaf {} {
+  set named {}
+  foreach pin [register_leaves] {
+    lappend named [list [get_full_name $pin] $pin]
+  }
+  return [lindex [lsort -dictionary -index 0 $named] 0 1]
+}
+
 # -----------------------------------------------------------------------------
 # Arrival of one leaf
 # -----------------------------------------------------------------------------

@@ -38,9 +38,6 @@ pnr_tiles_sre_top   := $(shell echo $$(( $(pnr_tiles_sre_heavy) + $(pnr_tiles_sr
                          $(pnr_tiles_sre_export) )))
 pnr_tiles            = $(or $(pnr_tiles_$(1)),0)
 
-# how far the least BC leaf of a layout may lie above its port clock latency
-PNR_LATENCY_WINDOW := $(shell sed -n 's/^set latency_window *\([0-9][0-9]*\).*/\1/p' $(dir $(SYNTH_CONFIG))constraints.sdc)
-
 # units that pass rst_n through one gate to a ready or valid port
 PNR_RESET_READY := sre_ingress sre_query sre_export sre_csr sre_top
 
@@ -66,7 +63,6 @@ define pnr_unit
 	   $(call pnr_flow,$(1)) finish >> $(PNR_BUILD)/$(1)/flow.log 2>&1 \
 	     || { tail -20 $(PNR_BUILD)/$(1)/flow.log >&2; exit 1; }; \
 	   python3 $(PNR_REPORT) $(if $(filter $(1),$(PNR_RESET_READY)),--reset-ready) \
-	     $(if $(PNR_LATENCY_WINDOW),--latency-window $(PNR_LATENCY_WINDOW)) \
 	     $(PNR_BUILD)/$(1) > $(PNR_BUILD)/$(1)/summary.txt \
 	     || { cat $(PNR_BUILD)/$(1)/summary.txt; exit 1; }; \
 	   cat $(PNR_BUILD)/$(1)/summary.txt \
@@ -77,7 +73,7 @@ endef
 # -----------------------------------------------------------------------------
 # pnr
 # -----------------------------------------------------------------------------
-.PHONY: pnr pnr-tools pnr-insertion
+.PHONY: pnr pnr-tools
 
 pnr-tools:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -97,33 +93,3 @@ pnr: pnr-tools
 	  echo "error: layout failed on $$(tr '\n' ' ' < $(PNR_BUILD)/failed.txt)" >&2; exit 1; \
 	fi
 	@echo "pnr: passed $(or $(UNIT),$(PNR_UNITS))"
-
-# -----------------------------------------------------------------------------
-# pnr-insertion
-# -----------------------------------------------------------------------------
-# The unit goes through CTS without the timing repair after it, as the runs
-# behind the latency table of the SDC did, and clock_insertion.tcl prints the
-# least, median and greatest insertion delay of its register leaves (ps) at
-# each corner.
-PNR_INSERTION_DIR := $(abspath $(BUILD))/pnr_insertion/$(UNIT)
-PNR_CORNERS       := WC BC
-insertion_line     = ^clock_insertion $(UNIT) $(1) leaves [0-9][0-9]* least [0-9.][0-9.]* \
-                     median [0-9.][0-9.]* greatest [0-9.][0-9.]*$$
-
-pnr-insertion: pnr-tools
-	@test -n "$(UNIT)" || { echo "error: pnr-insertion needs UNIT=<unit>" >&2; exit 1; }
-	@rm -rf $(PNR_INSERTION_DIR)
-	@mkdir -p $(PNR_INSERTION_DIR)
-	@echo "pnr-insertion: $(UNIT)"
-	@$(call pnr_flow_in,$(UNIT),$(PNR_INSERTION_DIR)) SRE_INSERTION_RUN=1 \
-	  SKIP_CTS_REPAIR_TIMING=1 cts > $(PNR_INSERTION_DIR)/flow.log 2>&1 \
-	  || { tail -20 $(PNR_INSERTION_DIR)/flow.log >&2; exit 1; }
-	@$(call pnr_flow_in,$(UNIT),$(PNR_INSERTION_DIR)) \
-	  RUN_SCRIPT=$(CURDIR)/syn/clock_insertion.tcl run > $(PNR_INSERTION_DIR)/insertion.log 2>&1 \
-	  || { tail -20 $(PNR_INSERTION_DIR)/insertion.log >&2; exit 1; }
-	@for corner in $(PNR_CORNERS); do \
-	  test "$$(grep -c "$(call insertion_line,$$corner)" $(PNR_INSERTION_DIR)/insertion.log)" -eq 1 \
-	    || { echo "error: no clock insertion line for $$corner in $(PNR_INSERTION_DIR)/insertion.log" >&2; \
-	         exit 1; }; \
-	done
-	@grep '^clock_insertion ' $(PNR_INSERTION_DIR)/insertion.log

@@ -42,14 +42,26 @@ if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
 }
 
 # -----------------------------------------------------------------------------
-# Least leaf insertion per corner
+# Reference pin and leaves per corner
 # -----------------------------------------------------------------------------
-# The port clock latency of the SDC must not exceed the least insertion delay
-# of the register leaves, or every input hold check is optimistic by the
-# difference.
+# The port delays are counted from the reference pin, whose arrival a
+# top-level tree has to align with the other units. The least and the
+# greatest leaf show where it lies among the unit's leaves.
+set reference [reference_leaf]
 set leaves [register_leaves]
 foreach corner $::env(CORNERS) {
+  set arrival {}
+  if {$reference ne {}} {
+    set arrival [leaf_arrival $reference $corner]
+  }
+  if {[llength $arrival] != 2} {
+    puts $report "reference $corner unread"
+  } else {
+    puts $report [format "reference %-3s early %.2f late %.2f pin %s" $corner \
+      {*}$arrival [get_full_name $reference]]
+  }
   set least ""
+  set greatest ""
   set count 0
   foreach pin $leaves {
     set arrival [leaf_arrival $pin $corner]
@@ -59,13 +71,17 @@ foreach corner $::env(CORNERS) {
       break
     }
     incr count
-    set early [lindex $arrival 0]
+    lassign $arrival early late
     if {$least eq "" || $early < $least} {
       set least $early
     }
+    if {$greatest eq "" || $late > $greatest} {
+      set greatest $late
+    }
   }
   if {$least ne ""} {
-    puts $report [format "leaves %-3s count %d least %.2f" $corner $count $least]
+    puts $report [format "leaves %-3s count %d least %.2f greatest %.2f" $corner $count \
+      $least $greatest]
   }
 }
 
