@@ -9,6 +9,8 @@ import sys
 
 PLATFORM_PATH = pathlib.Path("asap7") / "sre" / "base"
 CORNERS = ("WC", "BC")
+DRIFT_CHECKS = (("unit_outputs", "min"), ("block_inputs", "max"), ("block_inputs", "min"),
+                ("block_outputs", "max"), ("block_outputs", "min"))
 
 
 class ReportError(Exception):
@@ -98,7 +100,24 @@ def layout_check(work):
                             rf"greatest {number}\s*$",
                             path, f"leaf insertion line of corner {corner}")[-1]
         leaves[corner] = (int(found[0]), float(found[1]), float(found[2]))
-    return corners, [int(value) for value in nets], cells, die, reset, reference, leaves
+    required = float(match_lines(text, rf"^drift required {number}\s*$", path,
+                                 "drift requirement")[-1])
+    drift = {}
+    for group, check in DRIFT_CHECKS:
+        found = match_lines(text, rf"^drift WC {group} {check} ports (\d+)(.*)$", path,
+                            f"drift line of {group} {check}")[-1]
+        ports, rest = int(found[0]), found[1].strip()
+        if ports == 0 and rest == "":
+            continue
+        if rest == "unconstrained":
+            drift[(group, check)] = None
+            continue
+        value = re.fullmatch(rf"slack {number}", rest)
+        if ports == 0 or not value:
+            raise ReportError(f"{path} has a drift line it cannot read: {group} {check} {rest}")
+        drift[(group, check)] = float(value.group(1))
+    return (corners, [int(value) for value in nets], cells, die, reset, reference, leaves,
+            (required, drift))
 
 
 def port_references(work):
@@ -108,7 +127,7 @@ def port_references(work):
     if not delays:
         raise ReportError(f"{path} has no port delay")
     counted = [line for line in delays if "-reference_pin" in line]
-    pins = set(re.findall(r"-reference_pin \[get_pins \{?([^\]\}]+?)\}?\]", text))
+    pins = set(re.findall(r"-reference_pin \[get_pins \{([^}]*)\}\]", text))
     return len(delays), len(counted), pins
 
 
@@ -116,7 +135,8 @@ def final_report(work, reset_ready):
     read(work / "logs" / PLATFORM_PATH / "6_report.log")
     delays, counted, pins = port_references(work)
     drc = route_drc(work)
-    corners, (signal_nets, routed_nets), cells, die, reset, reference, leaves = layout_check(work)
+    (corners, (signal_nets, routed_nets), cells, die, reset, reference, leaves,
+     (required, drift)) = layout_check(work)
 
     # a unit whose ports are not gated with rst_n has no such path to time
     if reset_ready:
@@ -130,8 +150,15 @@ def final_report(work, reset_ready):
     if counted != delays:
         failures.append(f"{delays - counted} of {delays} port delays not counted from "
                         f"the reference pin")
+    # the paths that the drift of the reference pins reaches keep it as slack at WC
+    for (group, check), slack in drift.items():
+        if slack is None:
+            failures.append(f"{group} {check} not timed at WC")
+        elif slack < required:
+            failures.append(f"{group} {check} slack {slack:.1f} ps at WC, below the "
+                            f"{required:.0f} ps of drift")
     # the layout check reads the arrival of the same pin that the SDC names
-    if pins != {reference["BC"][2]}:
+    if {pin.replace("\\", "") for pin in pins} != {reference["BC"][2].replace("\\", "")}:
         failures.append(f"the SDC counts from {', '.join(sorted(pins)) or 'no pin'} where the "
                         f"layout check reads {reference['BC'][2]}")
     if routed_nets != signal_nets:
@@ -151,6 +178,9 @@ def final_report(work, reset_ready):
     print(f"Leaves             {' / '.join(f'{leaves[corner][1]:.1f} to {leaves[corner][2]:.1f}' for corner in CORNERS)} ps "
           f"({' / '.join(CORNERS)}, {leaves['BC'][0]} leaves)")
     print(f"Port delays        {counted} of {delays} from the reference pin")
+    print(f"WC drift slack     " + ", ".join(
+        f"{group} {check} {'not timed' if slack is None else f'{slack:.1f}'}"
+        for (group, check), slack in drift.items()) + f" ps (at least {required:.0f})")
     print(f"Routed nets        {routed_nets} of {signal_nets}")
     print(f"DRC violations     {drc}")
     print("Corner             setup WNS  setup TNS   hold WNS   hold TNS (ns)")

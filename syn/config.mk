@@ -67,7 +67,7 @@ export SDC_FILE             = $(SYN_DIR)/constraints.sdc
 # The SDC times rst_n only in a layout run, where the reset tree is buffered
 export SRE_RESET_TIMED      = $(if $(PNR_UNIT),1,0)
 
-# The SDC of a unit layout sources the leaf selection from here
+# The SDC sources the port groups and the reference pin from here
 export SRE_SYN_DIR          = $(SYN_DIR)
 
 # -----------------------------------------------------------------------------

@@ -21,29 +21,23 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # A unit laid out alone stands in for its neighbours at its ports. Its port
 # delays are counted from the clock arrival at one of its own register leaves,
 # the reference pin, which the timer takes at each corner from the unit's own
-# tree. The block is assumed to get a top-level tree that brings the clock to
-# the reference pins of all units within alignment of each other at each
-# corner. The figure covers the units whose leaves deepen most and least from
-# BC to WC, sre_export by 121 ps and sre_csr by 54 ps in their clock tree runs
-# (design review finding UB-2), with the tree aligned at BC.
-#
-# The reference pin is the clock pin of the first register leaf by name. Any
-# leaf serves, because the unit's own timing counts every other leaf from it.
-# The RAM tiles hang on the same tree but are left out.
+# tree. Any leaf serves, because the unit's own timing counts every other leaf
+# from it. The alignment of the reference pins of different units is set out
+# in port_budget.tcl.
 #
 # Before CTS the clock is ideal, so every leaf, the reference pin too, sits at
 # zero latency.
 #
 # A whole block faces logic outside it, whose tree is not known here, so its
 # ports are counted from the ideal clock, as in synthesis.
-set alignment    70
-set whole_blocks {sre_top sre_tcpm_top}
+#
+# The flow reads a copy of this file, so the port groups and the reference pin
+# are found through SRE_SYN_DIR, which the flow configuration sets.
+source [file join $::env(SRE_SYN_DIR) port_budget.tcl]
 
-# The flow reads a copy of this file, so the leaf selection is found through
-# SRE_SYN_DIR, which the flow configuration sets.
+set whole_blocks {sre_top sre_tcpm_top}
 set reference_pin {}
 if {[current_design] ni $whole_blocks} {
-  source [file join $::env(SRE_SYN_DIR) leaf_arrival.tcl]
   set reference_pin [reference_leaf]
   if {$reference_pin eq {}} {
     error "constraints.sdc: [current_design] has no register leaf on clk"
@@ -61,44 +55,17 @@ proc port_delay {command minmax delay ports} {
   $command -clock clk {*}$reference -$minmax $delay $ports
 }
 
+set ports         [port_groups]
+set block_inputs  [dict get $ports block_inputs]
+set block_outputs [dict get $ports block_outputs]
+set unit_inputs   [dict get $ports unit_inputs]
+set unit_outputs  [dict get $ports unit_outputs]
+
 # -----------------------------------------------------------------------------
 # Block ports
 # -----------------------------------------------------------------------------
-# A port whose name is one of the block's own keeps the budget above, whether
-# it sits on the block or on a unit laid out alone. It is counted from the
-# clock edge at the reference pin of a unit and at the ideal clock of a whole
-# block.
-set block_port_names {rst_n irq s_axis_* m_axis_* s_axil_* m_axi_*}
-
-proc is_block_port {port names} {
-  set name [get_full_name $port]
-  foreach pattern $names {
-    if {[string match $pattern $name]} {
-      return 1
-    }
-  }
-  return 0
-}
-
-set block_inputs  {}
-set block_outputs {}
-set unit_inputs   {}
-set unit_outputs  {}
-foreach port [all_inputs -no_clocks] {
-  if {[is_block_port $port $block_port_names]} {
-    lappend block_inputs $port
-  } else {
-    lappend unit_inputs $port
-  }
-}
-foreach port [all_outputs] {
-  if {[is_block_port $port $block_port_names]} {
-    lappend block_outputs $port
-  } else {
-    lappend unit_outputs $port
-  }
-}
-
+# A port named like a port of the block keeps the budget above, whether it
+# sits on the block or on a unit laid out alone.
 set_driving_cell -lib_cell $driving_cell [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
 
@@ -118,14 +85,14 @@ if {[llength $block_outputs] > 0} {
 # the clock edge at the reference pins. The source must deliver by that time
 # less the margin, and the sink assumes arrival at that time plus the margin,
 # so the two layouts of a path leave twice the margin of every period
-# unclaimed. It covers the alignment of the reference pins and the top-level
-# wire between the units. Both layouts take the net's crossing time from the
-# same port name, which sre_top keeps equal on both sides of every
-# unit-to-unit net.
+# unclaimed. It covers the alignment of the reference pins at both corners and
+# the top-level wire between the units. Both layouts take the net's crossing
+# time from the same port name, which sre_top keeps equal on both sides of
+# every unit-to-unit net.
 #
 # For hold, the sink assumes its data changes no earlier than the hold promise
 # after the edge at its reference pin. The source keeps its data that long
-# plus the alignment after the edge at its own reference pin.
+# plus the BC alignment after the edge at its own reference pin.
 #
 # A few nets pass through one unit in gates only. They cross into that unit
 # early and out of it late, which leaves the unit a window of its own.
@@ -159,7 +126,7 @@ foreach port $unit_inputs {
 foreach port $unit_outputs {
   set crossing [crossing_of $port $crossing_time $crossing_exceptions]
   port_delay set_output_delay max [expr {$clk_period - $crossing + $crossing_margin}] $port
-  port_delay set_output_delay min [expr {-($hold_promise + $alignment)}] $port
+  port_delay set_output_delay min [expr {-($hold_promise + $bc_alignment)}] $port
 }
 
 # -----------------------------------------------------------------------------

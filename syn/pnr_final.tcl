@@ -2,7 +2,7 @@
 # pnr_final.tcl : corner slacks and routed nets after the final report
 # =============================================================================
 
-source [file join [file dirname [file normalize [info script]]] leaf_arrival.tcl]
+source [file join [file dirname [file normalize [info script]]] port_budget.tcl]
 
 set report_file $::env(REPORTS_DIR)/6_pnr_check.rpt
 set report [open $report_file w]
@@ -38,6 +38,34 @@ if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
       puts $report [format "reset_to_ready %-3s arrival %8.2f slack %8.2f" $corner \
         $arrival [get_property $path slack]]
     }
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Drift of the reference pins at WC
+# -----------------------------------------------------------------------------
+# The SDC holds the reference pins within the BC alignment. At WC the paths
+# that the drift reaches must keep the rest as slack: the hold of every unit
+# output, whose sink assumes the other unit's edge, and both checks of every
+# block port, whose budget is counted from the edge of the whole block. The
+# crossing margins cover the setup of the unit-to-unit nets.
+puts $report "drift required [expr {$wc_drift - $bc_alignment}]"
+set groups [port_groups]
+foreach {group direction checks} {unit_outputs -to {min} block_inputs -from {max min}
+                                  block_outputs -to {max min}} {
+  set ports [dict get $groups $group]
+  foreach check $checks {
+    set line "drift WC $group $check ports [llength $ports]"
+    if {[llength $ports] > 0} {
+      set path [lindex [find_timing_paths $direction $ports -path_delay $check \
+        -scenes WC -group_path_count 1] 0]
+      if {$path eq ""} {
+        append line " unconstrained"
+      } else {
+        append line [format " slack %.2f" [get_property $path slack]]
+      }
+    }
+    puts $report $line
   }
 }
 

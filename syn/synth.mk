@@ -52,6 +52,7 @@ synth synth-tcpm:
 	SYNTH_LIBS="$$($(ORFS_MAKE) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	SYNTH_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
 	SYNTH_SDC=$(CURDIR)/syn/constraints.sdc \
+	SRE_SYN_DIR=$(CURDIR)/syn \
 	SYNTH_OUT=$(SYNTH_BUILD) \
 	  $(synth_sta_env)$(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_BUILD)/sta.log 2>&1 \
 	  || { tail -20 $(SYNTH_BUILD)/sta.log >&2; exit 1; }

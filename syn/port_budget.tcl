@@ -1,6 +1,48 @@
 # =============================================================================
-# leaf_arrival.tcl : clock arrival at the register leaves
+# port_budget.tcl : port groups and reference pin of a unit
 # =============================================================================
+
+# -----------------------------------------------------------------------------
+# Reference pin alignment (ps)
+# -----------------------------------------------------------------------------
+# A top-level tree is assumed to bring the clock to the reference pins of all
+# units within bc_alignment of each other at BC. At WC the trees of the units
+# deepen by different amounts, so the pins may drift apart by up to wc_drift.
+# The flow reads one SDC for both corners, which carries the BC figure. The
+# layout check asks every port path that the drift reaches for the rest as
+# extra slack at WC.
+set bc_alignment 10
+set wc_drift     70
+
+# -----------------------------------------------------------------------------
+# Port groups
+# -----------------------------------------------------------------------------
+# A port named like a port of the block keeps the block budget, and every
+# other port carries a net between two units.
+set block_port_names {rst_n irq s_axis_* m_axis_* s_axil_* m_axi_*}
+
+proc is_block_port {port} {
+  global block_port_names
+  set name [get_full_name $port]
+  foreach pattern $block_port_names {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# Dictionary of block_inputs, unit_inputs, block_outputs and unit_outputs
+proc port_groups {} {
+  set groups [dict create block_inputs {} unit_inputs {} block_outputs {} unit_outputs {}]
+  foreach port [all_inputs -no_clocks] {
+    dict lappend groups [expr {[is_block_port $port] ? "block_inputs" : "unit_inputs"}] $port
+  }
+  foreach port [all_outputs] {
+    dict lappend groups [expr {[is_block_port $port] ? "block_outputs" : "unit_outputs"}] $port
+  }
+  return $groups
+}
 
 # -----------------------------------------------------------------------------
 # Register leaves
