@@ -126,7 +126,7 @@ foreach port $unit_inputs {
 foreach port $unit_outputs {
   set crossing [crossing_of $port $crossing_time $crossing_exceptions]
   port_delay set_output_delay max [expr {$clk_period - $crossing + $crossing_margin}] $port
-  port_delay set_output_delay min [expr {-($hold_promise + $bc_alignment)}] $port
+  port_delay set_output_delay min [expr {-($hold_promise + $::bc_alignment)}] $port
 }
 
 # -----------------------------------------------------------------------------

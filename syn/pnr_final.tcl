@@ -49,7 +49,7 @@ if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
 # output, whose sink assumes the other unit's edge, and both checks of every
 # block port, whose budget is counted from the edge of the whole block. The
 # crossing margins cover the setup of the unit-to-unit nets.
-puts $report "drift required [expr {$wc_drift - $bc_alignment}]"
+puts $report "drift required [expr {$::wc_drift - $::bc_alignment}]"
 set groups [port_groups]
 foreach {group direction checks} {unit_outputs -to {min} block_inputs -from {max min}
                                   block_outputs -to {max min}} {

@@ -11,20 +11,21 @@
 # The flow reads one SDC for both corners, which carries the BC figure. The
 # layout check asks every port path that the drift reaches for the rest as
 # extra slack at WC.
-set bc_alignment 10
-set wc_drift     70
+#
+# The flow sources this file inside procedures, so its settings are global.
+set ::bc_alignment 10
+set ::wc_drift     70
 
 # -----------------------------------------------------------------------------
 # Port groups
 # -----------------------------------------------------------------------------
 # A port named like a port of the block keeps the block budget, and every
 # other port carries a net between two units.
-set block_port_names {rst_n irq s_axis_* m_axis_* s_axil_* m_axi_*}
+set ::block_port_names {rst_n irq s_axis_* m_axis_* s_axil_* m_axi_*}
 
 proc is_block_port {port} {
-  global block_port_names
   set name [get_full_name $port]
-  foreach pattern $block_port_names {
+  foreach pattern $::block_port_names {
     if {[string match $pattern $name]} {
       return 1
     }
