@@ -328,32 +328,51 @@ W3 at the end of ``c + 12``, well within SRE_DRAIN_CYCLES (16).
 ===================
 
 The block is laid out unit by unit, and the ports of a unit stand in for its
-neighbours. The block is assumed to get one balanced clock tree, in which the
-earliest register leaves of every unit sit at the same insertion delay. The
-port delays of a unit layout are therefore referenced to a virtual clock
-whose source latency is the least clock insertion delay of the unit's own
-flops at BC, so a neighbouring flop launches no earlier than the unit's
-earliest flop. Extraction after routing puts the leaves 13 to 32% earlier
-than the placement estimate of a clock tree run, so a figure is taken 5 ps
-below the least BC leaf of a final layout of the unit where one exists. The
-SDC names the source of each figure. The layout check fails unless the least
-BC leaf of the final layout lies between the figure and the figure plus
-10 ps.
+neighbours. Every port delay of a unit layout is counted from the clock
+arrival at its reference pin, which is the clock pin of the unit's first
+register leaf by name. The RAM tiles are not counted as register leaves. The
+timer takes the arrival at the reference pin from the unit's own clock tree
+at each corner. Any leaf would serve, because the unit's own timing counts
+every other leaf from it. A whole block (sre_top or sre_tcpm_top) faces a
+tree that is not known, so its ports are counted from the ideal clock, as in
+synthesis.
+
+The block is assumed to get a top-level clock tree that brings the clock to
+the reference pins of all units within 10 ps of each other at BC. At WC the
+trees of the units deepen by different amounts, so the pins may drift apart
+by up to 70 ps. That figure is the gap between the units whose leaves
+deepen most and least from BC to WC, sre_export (121 ps) and sre_csr
+(54 ps) in their clock tree runs (design review finding UB-2), and it holds
+for a top-level tree whose own delay does not deepen. A tree of buffers
+deepens as well, which widens the drift (finding UB-10). The flow reads one SDC for both corners, so the
+port delays carry the BC alignment, and the layout check asks for the rest of
+the drift, 60 ps, as slack at WC on the paths that it reaches: the hold of
+every unit-to-unit output and the setup and hold of every block-named port.
 
 Ports named like the ports of the whole block (``rst_n``, ``irq``,
 ``s_axis_*``, ``m_axis_*``, ``s_axil_*`` and ``m_axi_*``) keep the budget of
-the block ports, counted from the clock edge at the block's earliest register
-leaves. Every other port carries a unit-to-unit net, and sre_top gives each
-such net the same port name in its source and its sink.
+the block ports. Every other port carries a unit-to-unit net, and sre_top
+gives each such net the same port name in its source and its sink. The port
+delays are listed in the following table, where the crossing time ``t`` and
+the period ``T`` are counted from the edge at the reference pin.
+
+=======================  ======================  =============
+Ports                    Maximum delay           Minimum delay
+=======================  ======================  =============
+Block-named inputs       520 ps                  150 ps
+Block-named outputs      520 ps                  50 ps
+Unit-to-unit inputs      ``t`` + 100 ps          40 ps
+Unit-to-unit outputs     ``T`` - ``t`` + 100 ps  -50 ps
+=======================  ======================  =============
 
 A unit-to-unit net crosses the boundary at one time in the cycle. The source
 must deliver 100 ps before that time and the sink assumes arrival 100 ps
 after it, so the two layouts of a path leave 200 ps of the period for the
-top-level wire and for the leaves of the units, which the tree can align at
-one corner only. For hold the sink assumes its data changes no earlier than
-40 ps after the edge, and the source keeps its data 50 ps past the edge,
-because its own figure may lie up to 10 ps below its earliest leaf. A flop's
-clock-to-output delay at BC gives most of it. The crossing times are listed in the following table.
+alignment or drift of the reference pins and the top-level wire. For hold the
+sink assumes that its data changes no earlier than 40 ps after the edge at
+its reference pin, and the source keeps its data 50 ps after the edge at its
+own, which is 40 ps plus the BC alignment. The crossing times are listed in
+the following table.
 
 ==================================  ========  =====================================
 Nets                                Crossing  Reason
@@ -373,9 +392,3 @@ of its own. The pass-through nets were found by tracing every input of each
 unit through combinational cells to its outputs. sre_top holds no logic, so
 every gate of a path sits in one unit layout or another, the ``rst_n`` gates
 of the ready and valid outputs included.
-
-One SDC serves the WC and BC corners, so each unit has one latency, taken
-from its leaves at BC. At WC the leaves sit 55 to 121 ps deeper than that
-figure, which makes the input hold checks at WC pessimistic by the
-difference. The SDC holds the figure of every unit with the clock tree run
-that measured it, and ``make pnr-insertion UNIT=<unit>`` measures it again.
