@@ -505,9 +505,10 @@ who had no part in them. The changes hold both copies of the matrices in the
 hash unit behind a 32-bit register port and reference the port delays of
 each unit layout to the clock insertion delay of that unit. Neither change
 raised a finding. The port budget of that change did not compose across a
-unit boundary and was replaced (section 8). The LT stage and the W3 window
-entry of the light unit came later, from review finding RR-4, and have had no
-review of their own.
+unit boundary, and both the budget and the reference of the port delays
+were replaced (section 8). The LT stage and the W3 window entry of the light
+unit came later, from review finding RR-4, and have had no review of their
+own.
 
 8. Review of the Unit Port Budget
 =================================
@@ -517,7 +518,16 @@ replacement, the crossing times of the Sunrise-ES Microarchitecture (section
 5), was reviewed by a reviewer who had no part in it and got the
 requirements, the SDC, the flow configuration and the ports of every unit.
 The reviewer measured delays in OpenSTA and hold slack on a layout in
-progress. The findings are listed in the following table.
+progress.
+
+After this review the port delays of a unit layout were moved from a clock
+latency per unit, taken from the unit's least register leaf at BC, to the
+clock pin of a register leaf of the unit, whose arrival the timer takes at
+each corner (Sunrise-ES Microarchitecture, section 5). The flow reads one
+SDC for both corners, so the BC latency held every unit input at WC against
+a launch far earlier than any neighbour makes, and the hold repair of
+sre_export ran out of buffers. The findings are listed in the following
+table, with each fix as it now stands.
 
 .. list-table::
    :header-rows: 1
@@ -538,19 +548,25 @@ progress. The findings are listed in the following table.
        path could each use 2,084 ps of the 2,604 ps period.
      - Serious
      - Every unit-to-unit net crosses at one time in the cycle, which bounds
-       the source and the sink for setup, and the minimum delays of both
-       sides sum to zero.
-     - ``make pnr`` of every unit, where sre_export and sre_hash have no
-       passing run yet.
+       the source and the sink for setup, and the source keeps its data at
+       least as long as the sink assumes.
+     - ``make pnr`` of every unit, where sre_hash has no run
+       on this budget yet.
    * - UB-2
      - The tree can align the earliest leaves of all units at one corner
        only. With the tree aligned at WC, csr's leaves sit 54 ps and export's
        121 ps deeper than their BC figures, so a csr output may reach export
        66 ps after the time export assumes.
      - Moderate
-     - A margin of 100 ps on each side of every crossing.
-     - ``make pnr`` of every unit, where sre_export and sre_hash have no
-       passing run yet.
+     - The port delays of each unit follow its own leaves at each corner.
+       The top-level tree is assumed to bring the reference pins of all
+       units within 10 ps of each other at BC, and they may drift apart by
+       up to 70 ps at WC. A margin of 100 ps on each side of every crossing
+       covers the drift and the top-level wire for setup, and the layout
+       check asks for 60 ps of hold slack at WC on every unit-to-unit
+       output.
+     - ``make pnr`` of every unit, where sre_hash has no run
+       on this budget yet. No top-level tree is built.
    * - UB-3
      - Source and sink meet at the boundary in the same instant, with no
        time for the top-level wire. A BUFx2 takes 110 ps into 150 um of wire
@@ -558,39 +574,110 @@ progress. The findings are listed in the following table.
      - Moderate
      - The same margin. The port load stays at one pin, so the driver is not
        sized for the wire.
-     - ``make pnr`` of every unit, where sre_export and sre_hash have no
-       passing run yet.
+     - ``make pnr`` of every unit, where sre_hash has no run
+       on this budget yet.
    * - UB-4
      - With a minimum input delay of zero against the BC latency, every sink
        pads its inputs at WC by the depth of its leaves below the BC figure.
        The light layout took 2,124 hold buffers, 340 of them on input nets.
      - Moderate
-     - The sink assumes no change before 40 ps after the edge, and the
-       source keeps its data at least that long (UB-6).
-     - ``make pnr`` of every unit, where sre_export and sre_hash have no
-       passing run yet.
+     - No latency is taken from BC. The sink assumes no change before 40 ps
+       after the edge at its reference pin, and the source keeps its data
+       that long plus the 10 ps BC alignment after the edge at its own.
+     - ``make pnr`` of every unit, where sre_hash has no run
+       on this budget yet.
    * - UB-5
      - The whole block times its ports from the ideal clock and a unit from
        its earliest leaf, so the two disagree on where a block port's budget
        starts.
      - Moderate
-     - Both are stated as the clock edge at the block's earliest register
-       leaves.
+     - A unit counts a block port from the edge at its reference pin, and
+       a whole block from the ideal clock, which in synthesis is the edge at
+       every register leaf.
      - The SDC and the Sunrise-ES Microarchitecture (section 5).
    * - UB-6
      - The least BC leaf of sre_ingress in a layout was 69.7 ps against the
        SDC figure of 70 ps, which makes every input hold check optimistic by
        the difference.
      - Minor
-     - Each figure is taken from a final layout, 5 ps below its least BC
-       leaf, and the layout check fails unless the least BC leaf lies
-       between the figure and the figure plus 10 ps. The source keeps its
-       data those 10 ps longer.
-     - ``make pnr`` of every unit, where sre_export and sre_hash have no
-       passing run yet.
+     - The case cannot occur, because no figure is kept. The port delays are
+       counted from a register leaf of the unit, whose arrival the timer
+       takes from the final tree at each corner.
+     - The layout check of ``make pnr``, which fails unless every port delay
+       of the final SDC names the reference pin whose arrival it reads.
    * - UB-7
      - ``m_axi_wlast`` is gated with ``rst_n`` but the layout check did not
        time it from ``rst_n``.
      - Minor
      - The check includes it.
-     - ``make pnr UNIT=sre_export``, which has no passing run yet.
+     - ``make pnr UNIT=sre_export``.
+
+The move of the port delays to a reference pin was reviewed by a reviewer
+who had no part in it and got the same material, the OpenSTA sources and a
+layout of sre_ingress in progress. The reviewer timed small two-corner
+netlists in OpenSTA to confirm that a reference pin is followed at each
+corner, for minimum and maximum delays, at inputs and outputs and through a
+written and reread SDC. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - UB-8
+     - With the source keeping its data 110 ps past its reference edge at
+       both corners (40 ps plus the full 70 ps drift), the hold repair after
+       CTS of sre_ingress found 198 unit outputs short by up to 50 ps and
+       stopped at the flow's buffer limit after 589 buffers.
+     - Serious
+     - The SDC holds the reference pins within 10 ps at BC. The layout check
+       asks for the rest of the WC drift, 60 ps, as slack at WC, where the
+       slower cells give it.
+     - ``make pnr`` of every unit, whose layout check prints and bounds the
+       WC slack of the paths that the drift reaches.
+   * - UB-9
+     - The layout check read the reference pin of the SDC only up to its
+       first bracket (``credits_reg[0``), so every unit would have failed
+       after a full run.
+     - Serious
+     - The whole braced name is read.
+     - ``make pnr UNIT=sre_ingress``.
+   * - UB-10
+     - The 70 ps drift is taken from the least leaves of two units in clock
+       tree runs, but the reference pin need not be the least leaf, deeper
+       leaves deepen more, and the delay that a top-level tree adds to align
+       the pins at BC deepens at WC too. Redone with those terms, the drift
+       lies between -30 and +65 ps.
+     - Moderate
+     - The reference pin arrival of every unit at both corners is listed
+       with its layout, and the known issues compare their spread with the
+       figure.
+     - None that can fail, because no top-level tree is built.
+   * - UB-11
+     - A block port, ``rst_n`` among them, is counted from the reference
+       pin of each unit, which may lie up to the drift away from another
+       unit's, so no one edge of the block counts its budget.
+     - Moderate
+     - The layout check asks for the drift as WC slack on setup and hold of
+       every block port. At BC the pins lie within the 10 ps alignment.
+     - ``make pnr`` of every unit.
+   * - UB-12
+     - The hold requirements of source and sink overlap by exactly the BC
+       alignment and leave nothing beyond it. An output hold check takes the
+       early arrival of the reference pin, some 1 ps optimistic against its
+       late arrival.
+     - Minor
+     - None. Both are stated here.
+     - None.
+   * - UB-13
+     - The checks of the layout read the SDC text but not that the timer
+       launched from the reference pin.
+     - Minor
+     - The launch and capture times of one input and one output of each
+       kind were recomputed by hand from the reference pin arrival on the
+       final layout of sre_ingress at both corners, and agreed with OpenSTA.
+     - Not repeated by ``make pnr``.

@@ -168,10 +168,13 @@ proofs at `FORMAL_JOBS=6`, it passed in 1,975 s with both blocks: lint
 17 s, elab 9 s, test 560 s, coverage 1 s and the mutants 1,388 s
 (69 mutants and the equivalence proof of M56), with the formal tasks
 (390 s) running beside the mutants. Layout runs of the units held the other
-two cores of the machine during that run. Later commits change only
-comments and latency rows of the SDC, the documents and this file. `make synth`,
-`make synth-tcpm`, `make pnr`, `make pnr-insertion`, `make size-check`,
-`make gate-x` and `make gate-test` run outside CI.
+two cores of the machine during that run. A rerun on a clean clone of
+235791e, the last commit before the port budget of the layouts changed,
+passed in 4,569 s while layout runs shared all eight cores. Later commits
+change only the SDC, the layout scripts, the documents and this file, none
+of which a CI stage uses. `make synth`,
+`make synth-tcpm`, `make pnr`, `make size-check`, `make gate-x` and
+`make gate-test` run outside CI.
 
 `make size-check` takes sre_top and each unit of the sketch with size
 parameters through Verilator lint, slang and the read_slang front end of the
@@ -323,7 +326,8 @@ own.
 
 The synthesis run took 6 minutes and is not part of CI. It took the RTL of
 commit f78cbc7, which is the RTL of this release, as did the gate-level runs
-below.
+below. A rerun of `make synth` with the SDC of this release gave the same
+figures.
 
 ### Layout
 
@@ -335,66 +339,59 @@ at these sizes, far past the 60,000 cells after synthesis above which
 `syn/pnr.mk`), so no run takes sre_top. The tiles are placed as macros. A
 unit passes when every net is routed, the detailed router reports no
 violation, setup and hold slack are non-negative at the WC and BC corners,
-the least BC leaf lies in the latency window described below, and, for a
-unit that gates a ready or valid port with rst_n, the rst_n to port path is
-timed. `scripts/pnr_report.py` reads the flow's reports and fails on a
-missing report, section or line.
+every port delay of the final SDC is counted from the reference pin
+described below, the paths that the WC drift of the reference pins reaches
+keep it as slack, and, for a unit that gates a ready or valid port with
+rst_n, the rst_n to port path is timed.
+`scripts/pnr_report.py` reads the flow's reports and fails on a missing
+report, section or line.
 
 A unit laid out alone stands in for its neighbours at its ports, as section
 5 of the [Sunrise-ES Microarchitecture](doc/architecture.rst) describes.
-Ports named like the ports of the block keep the block budget (520 ps
-maximum and 150 ps minimum input delay, 520 ps and 50 ps output delay). Every
-unit-to-unit net crosses the boundary at one time in the cycle, 1,302 ps
-after the port clock edge, or 600 and 1,300 ps for the nets that pass through
-the epoch manager's maintenance mux or the CSR write decode in gates only.
-The source must deliver 100 ps before that time and the sink assumes arrival
-100 ps after it. For hold the sink assumes no change before 40 ps after the
-edge and the source keeps its data 50 ps. The two layouts of a path thus
-claim at most the period less 200 ps, and their hold requirements overlap by
-10 ps, so a path that meets timing in both layouts meets it in the block,
-under the assumptions listed in the known issues. sre_top holds wires only,
-so every gate of the block lies in some unit layout, the `rst_n` gates of the
-ready and valid outputs included.
+Every port delay of a unit layout is counted from the clock arrival at one
+of its register leaves (the reference pin), which the timer takes from the
+unit's clock tree at each corner. Ports named like the ports of the block
+keep the block budget, and every unit-to-unit net crosses the boundary at a
+fixed time in the cycle with a margin of 100 ps on each side. The SDC holds
+the reference pins of all units within 10 ps at BC. At WC they may drift
+apart by up to 70 ps, and the layout check asks for the remaining 60 ps as
+WC slack on the hold of every unit output and on setup and hold of every
+block port. A path that meets timing in both of its unit layouts thus meets
+it in the block, under the assumptions listed in the known issues.
 
-The port delays are referenced to a virtual clock whose source latency stands
-for the earliest register leaf of the unit at BC. A clock tree run at the
-layout sizes (`make pnr-insertion UNIT=<unit>`) estimates the leaves from
-placement, and extraction after routing puts them 13 to 32% earlier. Each
-figure is therefore taken 5 ps below the least BC leaf of a final layout
-where one exists, and the layout check fails unless the least BC leaf of the
-final layout lies between the figure and the figure plus 10 ps. The figures
-of sre_ingress and sre_query are those of the clock tree run less 10 ps,
-which lie in that window. The figures are listed in the following table
-(ps).
+The reference pin arrival, the range of the register leaves and the least
+of the WC drift slacks of each final layout are listed in the following
+table (ps).
 
-| Unit | Clock tree run, BC least / median / greatest | Final layout, least leaf WC / BC | SDC figure |
-|---|---|---|---|
-| sre_ingress | 70.2 / 73.7 / 82.6 | 120.9 / 61.3 | 60 |
-| sre_query | 72.4 / 75.3 / 85.5 | 124.2 / 62.5 | 62 |
-| sre_epoch | 73.7 / 75.8 / 84.8 | 124.5 / 63.8 | 58 |
-| sre_csr | 82.7 / 86.7 / 99.5 | 117.8 / 64.3 | 60 |
-| sre_light | 138.2 / 149.8 / 173.5 | 188.8 / 107.5 | 102 |
-| sre_heavy | 219.1 / 231.1 / 270.1 | 255.3 / 152.8 | 144 |
-| sre_hash | 231.0 / 241.3 / 264.5 | none | 175, estimated |
-| sre_export | 265.3 / 290.2 / 337.0 | none | 202, estimated |
+| Unit | Reference pin WC / BC | Leaves WC | Leaves BC | Least WC drift slack |
+|---|---|---|---|---|
+| sre_ingress | 122.3 / 60.9 | 120.2 to 136.0 | 60.5 to 70.3 | 108.7 (unit output hold) |
+| sre_query | 127.6 / 65.6 | 123.6 to 143.9 | 61.8 to 74.1 | 136.4 (unit output hold) |
+| sre_epoch | 123.7 / 64.2 | 122.0 to 137.3 | 62.6 to 71.8 | 73.2 (unit output hold) |
+| sre_csr | 121.8 / 67.2 | 118.7 to 141.2 | 64.0 to 79.2 | 90.9 (unit output hold) |
+| sre_light | 195.4 / 111.3 | 192.2 to 226.1 | 108.7 to 132.8 | 87.3 (unit output hold) |
+| sre_heavy | 264.8 / 159.0 | 255.4 to 306.1 | 153.0 to 187.9 | 86.8 (unit output hold) |
+| sre_export | 281.5 / 171.6 | 268.6 to 317.3 | 162.4 to 199.5 | 88.1 (unit output hold) |
 
 `syn/config.mk` repairs hold to 20 ps of slack, because the detailed routes
 after the last repair are never repaired. The layout results are listed in
-the following table (slack in ns), each with the commit that the run took.
-Later commits change only comments and the latency rows of other units in
-the SDC, the documents and this file.
+the following table (slack in ns). Every run took the RTL, flow
+configuration and port delays of commit 99f097c and the layout check of
+e8bc23f, which keeps the settings of `syn/port_budget.tcl` global and
+changes nothing else. Later commits change only the documents and this
+file.
 
 | Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | Hold buffers | DRC | rst_n to port slack WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| sre_ingress | ad6ca3b | 2,655 | 0 | 34.6 x 34.6 | 0.479 / 0.595 | 0.038 / 0.017 | 13 | 0 | 1.321 / 1.459 | pass |
-| sre_query | ad6ca3b | 2,951 | 0 | 34.2 x 34.2 | 0.410 / 0.621 | 0.027 / 0.038 | 13 | 0 | 1.437 / 1.505 | pass |
-| sre_epoch | ad6ca3b | 3,678 | 0 | 38.6 x 38.6 | 0.271 / 0.418 | 0.032 / 0.022 | 22 | 0 | | pass |
-| sre_csr | 0e534df | 6,283 | 0 | 50.3 x 50.3 | 0.140 / 0.334 | 0.037 / 0.023 | 31 | 0 | 1.284 / 1.419 | pass |
-| sre_light | 0e534df | 14,221 | 4 | 89.2 x 89.2 | 0.293 / 0.730 | 0.042 / 0.017 | 2,100 | 0 | | pass |
-| sre_heavy | 9b04e12 | 25,509 | 16 | 141.1 x 141.1 | 0.352 / 0.760 | 0.054 / 0.021 | 2,362 | 0 | | pass |
+| sre_ingress | 99f097c | 2,845 | 0 | 34.6 x 34.6 | 0.476 / 0.592 | 0.032 / 0.026 | 197 | 0 | 1.319 / 1.457 | pass |
+| sre_query | 99f097c | 2,939 | 0 | 34.2 x 34.2 | 0.327 / 0.622 | 0.088 / 0.036 | 0 | 0 | 1.439 / 1.506 | pass |
+| sre_epoch | 99f097c | 3,815 | 0 | 38.6 x 38.6 | 0.330 / 0.422 | 0.073 / 0.018 | 160 | 0 |  | pass |
+| sre_csr | 99f097c | 6,374 | 0 | 50.3 x 50.3 | 0.138 / 0.335 | 0.056 / 0.018 | 120 | 0 | 1.292 / 1.436 | pass |
+| sre_light | 99f097c | 13,541 | 4 | 89.2 x 89.2 | 0.201 / 0.743 | 0.022 / 0.015 | 1,430 | 0 |  | pass |
+| sre_heavy | 99f097c | 23,882 | 16 | 141.1 x 141.1 | 0.400 / 0.823 | 0.014 / 0.017 | 730 | 0 |  | pass |
+| sre_export | 99f097c | 37,590 | 16 | 157.4 x 157.4 | 0.264 / 0.387 | 0.063 / 0.018 | 1,298 | 0 | 1.194 / 1.362 | pass |
 
-sre_hash and sre_export have no passing layout with the SDC of this release
-(see the known issues).
+sre_hash has no layout with the SDC of this release (see the known issues).
 
 ### Gate level
 
@@ -502,25 +499,25 @@ stands, with its reason.
 - Every unit is laid out alone at the reduced layout sizes, and no run takes
   the whole block, because sre_top is 142,080 cells at those sizes, past the
   60,000 cells that `make pnr` takes. The timing between units rests on the
-  crossing times of the SDC, which assume a top-level clock tree that aligns
-  the earliest register leaves of every unit at one corner, and a top-level
-  wire between two units that fits in the 200 ps left by the crossing
-  margins. No top-level tree or wire has been built or timed, and the port
-  load of a unit output is one pin, so no driver is sized for that wire.
-- sre_hash and sre_export have no passing layout with the SDC of this
-  release, so the paths into and out of them are not signed off, and their
-  port clock latencies are estimates.
-  The layout of sre_export stopped after CTS, where hold repair reached the
-  flow's buffer limit with 7,717 buffers and 2,353 endpoints still short of
-  the 20 ps margin, the worst by 24 ps. Its inputs are held at WC against the
-  202 ps latency taken for BC, while its least leaf sat at 386 ps at WC in
-  the clock tree run (UB-4). A port delay referenced to a clock pin of the
-  unit itself would follow the leaves in both corners, but it is not tried. sre_hash has not been laid out with this budget. A run with
-  an earlier form of it was stopped by the machine's memory limit in
-  detailed routing, where its last passing layout took 1.6 hours and
-  19.8 GB. The last passing layouts of both units used the previous port
-  budget, which did not compose across a unit boundary (design review
-  finding UB-1).
+  assumptions of section 5 of the Sunrise-ES Microarchitecture: a top-level
+  clock tree that brings the reference pins of all units within 10 ps of
+  each other at BC and within 70 ps at WC, and a top-level wire between two
+  units that fits in the crossing margins beside that drift. Nothing of the
+  top level has been built or timed, and the port load of a unit output is
+  one pin, so no driver is sized for that wire.
+- The 70 ps WC drift holds for a top-level tree whose own delay does not
+  deepen from BC to WC. A tree of buffers deepens about twice, as the
+  reference pins of the small units do (2.01 times in sre_ingress). Balanced
+  at BC, such a tree would put the reference pins of sre_export and
+  sre_ingress 62 ps apart at WC, and with the 10 ps BC alignment scaled the
+  same way, up to 82 ps (design review finding UB-10). The layouts keep more
+  than the check asks. The least WC drift slack of any unit, 73.2 ps on a
+  unit output of sre_epoch, covers a drift of 83 ps. No top-level tree has
+  been built to settle the figure.
+- sre_hash has not been laid out with the SDC of this release, so the paths
+  into and out of it are not signed off. Its last passing layout, on the
+  previous port budget, took 1.6 hours and 19.8 GB in detailed routing,
+  which leaves no room beside another large layout on this machine.
 - Cardinality from the exported zero counts alone misses the 3% target on
   all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
   counting plus the unflagged heavy entries, which is within 0.8%.
@@ -540,12 +537,6 @@ stands, with its reason.
   synthesis but did not finish global routing, where congestion was still
   being worked off. No full-size layout of the light part has been run
   since.
-- The flow reads one SDC at both corners, so the port clock latency of a
-  unit layout is taken from its leaves at BC. At WC the leaves sit deeper
-  (the least leaf table under Layout), which makes the input hold checks at
-  WC pessimistic by the difference and costs hold buffers (2,100 in
-  sre_light and 2,362 in sre_heavy). The differences between units at WC
-  are covered by the crossing margins.
 - The hash unit takes 126,247 of the block's 278,872 cells in `make synth`,
   with 19,456 matrix flops. The ASAP7 library has no flop with an enable or
   a synchronous reset, so each matrix bit also takes a multiplexer and a
