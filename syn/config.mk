@@ -12,8 +12,9 @@ ROOT_DIR := $(abspath $(SYN_DIR)/..)
 # sizes below. Without it the flow synthesizes sre_top at the default sizes.
 # At these sizes every heavy and light RAM is still above the flop limit, so
 # the fakeregfile_128x64 tiles stay in the layout as macros. Two sub-tables
-# keep the heavy and hash units near 20k cells. At four, sre_heavy was 41.6k
-# cells and went past 19 GB in detailed routing.
+# keep sre_heavy near 24k cells. At four it was 41.6k cells and went past
+# 19 GB in detailed routing. sre_hash holds both copies of the matrices and is
+# 56,751 cells after synthesis at these sizes.
 PNR_UNIT           ?=
 PNR_HEAVY_TABLES   := 2
 PNR_HEAVY_DEPTH    := 128

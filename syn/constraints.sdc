@@ -16,7 +16,7 @@ set driving_cell    BUFx2_ASAP7_75t_R
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # -----------------------------------------------------------------------------
-# Port clock
+# Reference pin
 # -----------------------------------------------------------------------------
 # A unit laid out alone stands in for its neighbours at its ports. Its port
 # delays are counted from the clock arrival at one of its own register leaves,
@@ -139,11 +139,11 @@ foreach port $unit_outputs {
 # rst_n is timed like any other input.
 #
 # Every ready and valid output (the stream readies, the AXI4-Lite readies and
-# valids, m_axis_rsp_tvalid and the AXI4 master's valids and bready) passes
-# rst_n through one gate. The path is budgeted by the port delays above: 520 ps
-# before the clock edge at rst_n and 520 ps after the gate at the port leave
-# 1564 ps of the 2604 ps period for the gate and the reset buffering ahead of
-# it.
+# valids, m_axis_rsp_tvalid and the AXI4 master's valids and bready) and
+# m_axi_wlast pass rst_n through one gate. The block port delays above budget
+# the path. rst_n arrives 520 ps after the launching edge and the port must
+# settle 520 ps before the capturing edge, which leaves 1564 ps of the 2604 ps
+# period for the gate and the reset buffering ahead of it.
 set reset_port [get_ports -quiet rst_n]
 set reset_timed [expr {[info exists ::env(SRE_RESET_TIMED)] && $::env(SRE_RESET_TIMED) eq "1"}]
 

@@ -9,8 +9,6 @@ PNR_MAX_CELLS ?= 60000
 PNR_REPORT    := $(CURDIR)/scripts/pnr_report.py
 UNIT          ?=
 
-PNR_RESULTS   := results/asap7/sre/base
-
 # -----------------------------------------------------------------------------
 # Expected tiles
 # -----------------------------------------------------------------------------
@@ -41,10 +39,9 @@ pnr_tiles            = $(or $(pnr_tiles_$(1)),0)
 # units that pass rst_n through one gate to a ready or valid port
 PNR_RESET_READY := sre_ingress sre_query sre_export sre_csr sre_top
 
-pnr_flow_in    = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                 DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(2) \
-                 PNR_UNIT=$(1) NUM_CORES=$(PNR_THREADS)
-pnr_flow       = $(call pnr_flow_in,$(1),$(PNR_BUILD)/$(1))
+pnr_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(PNR_BUILD)/$(1) \
+           PNR_UNIT=$(1) NUM_CORES=$(PNR_THREADS)
 
 # -----------------------------------------------------------------------------
 # One unit

@@ -44,7 +44,7 @@ if {[llength $reset_port] > 0 && [llength $ready_ports] > 0} {
 # -----------------------------------------------------------------------------
 # Drift of the reference pins at WC
 # -----------------------------------------------------------------------------
-# The SDC holds the reference pins within the BC alignment. At WC the paths
+# The reference pins are assumed to lie within the BC alignment. At WC the paths
 # that the drift reaches must keep the rest as slack: the hold of every unit
 # output, whose sink assumes the other unit's edge, and both checks of every
 # block port, whose budget is counted from the edge of the whole block. The
