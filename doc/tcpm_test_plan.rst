@@ -31,12 +31,12 @@ checkers.
 --------------
 
 A transaction-level reference model in C, called over DPI-C, gets every
-accepted record, one call per record, and every register write in the cycle
-in which BVALID rises for it, ahead of the record of that cycle. The
-scoreboard offers the model event of a record accepted in cycle ``a`` to the
-event FIFO in cycle ``a + 8`` and rebuilds the fill level from the writes and
-handshakes of earlier cycles, as the TCP Monitor Interface Specification,
-section 7.1 counts it. An offer at a fill level of ``EVT_DEPTH`` is a
+accepted record, one call per record, and every register write in the cycle in
+which BVALID rises for it, ahead of the record of that cycle. The scoreboard
+offers the model event of a record accepted in cycle ``a`` to the event FIFO
+in cycle ``a + 8`` and rebuilds the fill level from the writes and handshakes
+of earlier cycles, as the Sunrise-ES TCP Monitor Interface Specification,
+section 7.1, counts it. An offer at a fill level of ``EVT_DEPTH`` is a
 predicted drop and is also counted by the model. Every other model event must
 leave on ``m_axis_evt`` in order and equal to the model bit for bit.
 
@@ -44,8 +44,8 @@ No event may leave before cycle ``a + 11``. An event that found the FIFO empty
 at its offer must be valid in cycle ``a + 11`` whenever tready is high in that
 cycle. An event offered while the sink has been ready in every cycle since the
 FIFO was last empty must also be valid in cycle ``a + 11``, so a ready sink
-takes events at one per cycle. ``s_axis_rec_tready`` low in any cycle after initialization is an
-error.
+takes events at one per cycle. ``s_axis_rec_tready`` low in any cycle after
+initialization is an error.
 
 At the end of every test, and wherever a test checks counters on the way,
 the source is held back until every record has reached the counters and
@@ -98,8 +98,8 @@ own copy of the entries and slots and requires the following.
   retransmissions and collisions counters equal the counts of the truth, and
   untracked is zero.
 
-The limits of the TCP Monitor Interface Specification, section 12 are kept
-out of the judgement as listed in the following table.
+The limits of the Sunrise-ES TCP Monitor Interface Specification, section 12,
+are kept out of the judgement as listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -129,13 +129,17 @@ out of the judgement as listed in the following table.
 1.3 Bound Checkers
 ------------------
 
-Each checker is bound to its module in every build that contains it, unit
-or top level, together with those of the shared RAM wrapper, FIFO and skid
-buffer. A check that looks back in time does so only for an operation
-accepted after the last reset edge, or is masked in the cycles after that
-edge, except where it reads RAM contents, which a reset leaves alone. A reset
-of one cycle is therefore checked like a longer one. What each asserts is
-listed in the following table.
+Each checker is bound to its module in every build that contains it, unit or
+top level, together with those of the shared RAM wrapper, FIFO and skid
+buffer. Every look-back of a checker, by ``$past`` and its relatives or by a
+delay register, either stays within one evaluation attempt, which a reset
+abandons, or is used only where it lies wholly after the last reset edge. A
+reset of one cycle is therefore checked like a longer one. A few checks look
+across a reset on purpose. A reset leaves the RAMs alone, so the sequential
+copy of the connection table keeps its words through it, and the RAM wrapper
+checker accepts read data for a read presented up to the last cycle of a
+reset. The cover c_reset_under_valid of the top checker looks at the cycle
+before a reset. What each asserts is listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -388,18 +392,20 @@ section 1.1.
        ``max(CONN_ENTRIES, TRACK_SLOTS)``, and STATUS.ready after it.
    * - reset_one_cycle
      - Default
-     - Resets of one cycle: four in full-rate traffic of 24 connections with
-       events in flight, one of them 0 to 3 cycles after a SAMPLE_TIMEOUT
-       write starts, three during the initialization that follows the fourth
-       (mid-way, in its last cycle and in the cycle in which tready would
-       rise) with a record waiting on the port and IDLE_TIMEOUT written
-       before each, and one with the event FIFO full behind a stalled sink.
-       Traffic after each phase.
+     - Eight resets of one cycle. Three in full-rate traffic of 24
+       connections, the first and third with events in flight and the second
+       0 to 3 cycles after a SAMPLE_TIMEOUT write starts. A fourth in the
+       same traffic with events in flight. Three during initialization after
+       an IDLE_TIMEOUT write, mid-way, in the last cycle and in the cycle in
+       which tready would rise, each in the initialization that the reset
+       before it started. A record waits on the port through these
+       initializations. The last reset comes with the event FIFO full behind
+       a stalled sink. Traffic after each phase.
      - A register read in cycle 0 after each reset (ID or IDLE_TIMEOUT at its
-       reset value), counters after each phase, tready rising in cycle
-       ``max(CONN_ENTRIES, TRACK_SLOTS)`` after the last reset, no event of
-       the flood after the reset, and the flooded segment timed as new when
-       it is sent again.
+       reset value), eight resets seen by the scoreboard, counters after each
+       phase, tready rising in cycle ``max(CONN_ENTRIES, TRACK_SLOTS)`` after
+       the last reset, no event of the flood after the reset, and the flooded
+       segment timed as new when it is sent again.
    * - first_cycle
      - Default, reduced
      - Two resets of 3 and 4 cycles with a record offered from cycle 0, a read
@@ -608,7 +614,7 @@ through layout. Ordering, exclusive use of an entry or a slot and the
 forwarding are checked only in simulation, against the sequential copies of
 the connection table and tracker checkers.
 
-The tests leave the following rules of the TCP Monitor Interface
+The tests leave the following rules of the Sunrise-ES TCP Monitor Interface
 Specification, sections 6 to 10, unexercised or only partly exercised.
 
 - No counter reaches 2^32 (section 10.2), so every high word reads zero. The

@@ -23,12 +23,19 @@ separate exact hash map in C gives the ground truth for the accuracy figures.
 
 Every test runs from random initial state on a fixed seed, with the bound
 checkers and their assertions compiled in, and ends with a failure on any
-mismatch, assertion or cycle watchdog. A checker that looks back in time does
-so only for an operation accepted after the last reset edge, or is masked in
-the cycles after that edge, except where it reads RAM contents, which a reset
-leaves alone. A reset of one cycle is therefore checked like a longer one. The shared pieces, the ingress, the
-epoch manager with the CSR block, the export unit and the heavy part also have
-testbenches of their own, which drive the unit ports directly.
+mismatch, assertion or cycle watchdog. Every look-back of a checker, by
+``$past`` and its relatives or by a delay register, either stays within one
+evaluation attempt, which a reset abandons, or is used only where it lies
+wholly after the last reset edge. A reset of one cycle is therefore checked
+like a longer one. A few checks look across a reset on purpose. A reset
+leaves the RAMs alone, so the sequential mirrors of the heavy and light RAMs
+keep their words through it, and the RAM wrapper checker accepts read data
+for a read presented up to the last cycle of a reset. The cover
+c_reset_under_valid of the top checker looks at the cycle before a reset.
+
+The shared pieces, the ingress, the epoch manager with the CSR block, the
+export unit and the heavy part also have testbenches of their own, which
+drive the unit ports directly.
 
 2. Tests
 ========
@@ -40,9 +47,9 @@ model-selftest``.
 ======================  ==================================================================
 Test                    Checks
 ======================  ==================================================================
-model-selftest          Reference model against cases worked by hand from the
-                        specification at the default size and at 2/16/256, and its sum
-                        invariant on random runs at three sizes
+model-selftest          Reference model against cases worked by hand from the Sunrise-ES
+                        Interface Specification at the default size and at 2/16/256, and
+                        its sum invariant on random runs at three sizes
 common                  FIFO, skid buffer and RAM wrapper against queue and array models,
                         including a tiled RAM shallower than one tile, and a reset in
                         mid-traffic after which rd_data must hold until the next read
@@ -54,10 +61,10 @@ common                  FIFO, skid buffer and RAM wrapper against queue and arra
 ingress                 Merge order, query spacing and credits, key formats, record rate
 epoch                   Epoch manager, CSR block and the hash unit's matrix port against
                         a cycle-exact reference of every AXI4-Lite ready and response
-                        (section 11 of the specification), registers, GEOMETRY, arming,
-                        hold window, CLOSED reads in the drain, deferral, counters, and
-                        timer epochs of 1, 2, 3, 4, 139, 140, 141, 300 and 1,000 cycles
-                        measured from commit to commit
+                        (Sunrise-ES Interface Specification, section 11), registers,
+                        GEOMETRY, arming, hold window, CLOSED reads in the drain,
+                        deferral, counters, and timer epochs of 1, 2, 3, 4, 139, 140,
+                        141, 300 and 1,000 cycles measured from commit to commit
 epoch_reduced           The epoch test at 2/128/1024, where the matrix range ends earlier
 export                  Export unit alone: slot layout, ring, errors, drops, reset, burst
                         legality, an AWREADY pattern of 15 cycles and a WREADY pattern
@@ -131,12 +138,14 @@ swap_timer_same_cycle           A swap command carried out in the cycle of a tim
 swap_commit_cycle               A swap command carried out in the cycle after a timer request is
                                 absorbed, and one carried out in its commit cycle waits, is
                                 counted once and commits once after the export
-commit_read                     STATUS and CTRL read in the cycle before, in and after four
-                                armed command commits and two timer commits, each commit cycle
-                                confirmed by the rise of ``irq``. In the commit cycle the new
-                                generation and bank show with the arm bit clear. An arm write
-                                carried out in a timer commit cycle reads back set after it and
-                                arms the next commit
+commit_read                     One STATUS or CTRL read per armed commit, carried out in the
+                                commit cycle of two command commits and three timer commits,
+                                and in the cycle before and the cycle after the other two
+                                command commits. Each commit cycle is confirmed by the rise of
+                                ``irq``. A read in the commit cycle shows the new generation
+                                and bank with the arm bit clear. An arm write carried out in
+                                the first timer commit cycle reads back set after it and arms
+                                the next commit. An epoch of traffic is exported at the end
 axil_write_order                Writes with address first, data first (1 to 20 cycles apart) or
                                 together, to every kind of register, with the response three
                                 cycles after the later handshake and the value read back
@@ -147,8 +156,9 @@ axil_resp_hold                  BREADY or RREADY held low for 1 to 64 cycles wit
 axil_read_write_race            A read from 2 cycles before to 3 after a write of the same
                                 register, in every write order: old value up to the cycle in
                                 which both are carried out, new value after
-axil_first_cycle                12 resets with accesses half taken or responses held, an access
-                                in the first cycle after each, a reset in an export burst
+axil_first_cycle                12 resets, the last six with an access half taken or a response
+                                held, accesses offered in the first or second cycle after each,
+                                then a reset in an export burst
 axil_commit_holdoff             Shadow and arm writes aimed from 9 cycles before to 2 after the
                                 rise of ``irq`` at timer commits, with the model, the generation
                                 in the responses and the exports in agreement
@@ -213,20 +223,14 @@ matrix_traffic                  Random matrix writes, some twice and some past t
 accuracy_s08                    Zipf trace of skew 0.8
 accuracy_s10                    Zipf trace of skew 1.0
 accuracy_s12                    Zipf trace of skew 1.2
-heavy_rules_lambda32_packets    heavy_rules on a second seed, on which the random stimulus alone
-                                once brought no eviction at λ = 32 in packet mode
-cfg_rewrite_commit_quotas       cfg_rewrite on a second seed, on which the random stimulus alone
-                                once brought no commit inside a rewrite
+heavy_rules_lambda32_packets    heavy_rules on a second seed
+cfg_rewrite_commit_quotas       cfg_rewrite on a second seed
 counters_ipv4_pool              counters on a second seed, whose first flow pool is all IPv4
 ==============================  ==================================================================
 
-Every top-level test compares every response and every exported slot and
-completion record with the reference model, and checks the sum invariant of
-both rows on every epoch exported with its light array.
-
-The last three tests run heavy_rules, cfg_rewrite and counters on seeds on
-which their random stimulus once missed a quota. Directed records and steered
-arming now reach every quota by construction.
+Directed records and steered arming, not the random stimulus, reach every
+quota of heavy_rules, cfg_rewrite and counters, on the seeds of the last three
+tests as on their own.
 
 Outside CI, the random and directed top-level tests ran 355 times on new
 seeds (24 million records, 1.4 million responses and 3,436 exports) with no
@@ -258,9 +262,6 @@ small_first_cycle               first_cycle, initialization of 128 cycles
 small_swap_in_flight            swap_in_flight
 small_vplus_saturation_packets  vplus_saturation_packets
 ==============================  ==============================================
-
-Every reduced-size test compares every response, slot and completion record
-with the model, as at the default size.
 
 The scoreboard places each commit of a top-level test in the cycle predicted
 from the timer, the swap commands and the completion response of the other
@@ -342,8 +343,9 @@ heavy                  sre_heavy               Free records and queries on a poo
                                                heavy and light indices, and bank, count mode, λ and
                                                length free per operation. The candidate set of one key
                                                in one bank is tracked against a sequential reference of
-                                               section 5.1. Forwarding, writes, light operations, the
-                                               heavy half of the row sum and single ownership
+                                               the Sunrise-ES Interface Specification, section 5.1.
+                                               Forwarding, writes, light operations, the heavy half of
+                                               the row sum and single ownership
 light                  sre_light               Free updates and queries in both banks and count modes,
                                                units up to their field maximum, with the maintenance
                                                channel. One tracked word per row RAM against a
@@ -367,12 +369,12 @@ core                   sre_heavy, sre_light,   Reset, a clear of both banks thro
 4.2 Row Sum
 -----------
 
-Invariant 1 of the specification (section 6.4) is proved as a statement
-about single operations. For a bank and a row, let ``C`` be the sum of the
-row's counters, ``L`` its lost tally, ``R`` the rounding tally and ``V`` the
-sum of vote+ over the valid buckets. The scale ``s`` is 1 in packet mode and
-64 in byte mode, and a bank holds one epoch, so every operation of a bank
-carries the same count mode. The proofs establish the following, every
+Invariant 1 (Sunrise-ES Interface Specification, section 6.4) is proved as a
+statement about single operations. For a bank and a row, let ``C`` be the sum
+of the row's counters, ``L`` its lost tally, ``R`` the rounding tally and
+``V`` the sum of vote+ over the valid buckets. The scale ``s`` is 1 in packet
+mode and 64 in byte mode, and a bank holds one epoch, so every operation of a
+bank carries the same count mode. The proofs establish the following, every
 quantity taken modulo 2^48.
 
 1. Heavy half (heavy_prove). Every record changes ``V`` by the vote+ change
@@ -416,14 +418,14 @@ RAM contents, as a bounded check.
 Invariant 2 is proved in task inv_estimate on a sequential reference that
 keeps only the tracked key's candidate buckets (valid bit, owner, flag and
 vote+) and its two light counters in one bank, together with a ghost count of
-the key's true count. The key's own records follow the rules of the
-specification, section 5.1, except that a charge or an eviction may pick
-either full bucket. Other keys may do to these buckets and counters anything
-the rules allow: install into an empty bucket with either flag, set the flag
-of a bucket they hold, evict the tracked key (which moves its units to its
-counters) and add any units to either counter. Queries of the tracked key go
-through sre_query with the reference's found, flag, vote+ and light minimum,
-which the heavy and light proofs show to equal the design's.
+the key's true count. The key's own records follow the rules of the Sunrise-ES
+Interface Specification, section 5.1, except that a charge or an eviction may
+pick either full bucket. Other keys may do to these buckets and counters
+anything the rules allow: install into an empty bucket with either flag, set
+the flag of a bucket they hold, evict the tracked key (which moves its units
+to its counters) and add any units to either counter. Queries of the tracked
+key go through sre_query with the reference's found, flag, vote+ and light
+minimum, which the heavy and light proofs show to equal the design's.
 
 The following invariants are assumed of the first state and proved for every
 later one. Once the key's vote+ overflows or a counter loses units, the
@@ -436,14 +438,15 @@ bound is no longer required.
 - While the key is absent and its count is not zero, every empty candidate
   bucket has a flagged valid bucket below it. An install with a clear flag
   therefore finds the key's count nowhere else.
-- The estimate of section 8.1 is at least the ghost count.
+- The estimate (Sunrise-ES Interface Specification, section 8.1) is at least
+  the ghost count.
 
-Every response must equal the response beat of section 8.2 formed from the
-reference, in query order, and its estimate must be at least the ghost count
-at the query. The task closes at depth 2. inv_estimate_cover reaches a
-response for the key after its eviction by another key and its reinstall
-behind the flagged bucket (the case of finding DD-1), with the estimate equal
-to the count.
+Every response must equal the response beat of the Sunrise-ES Interface
+Specification, section 8.2, formed from the reference, in query order, and its
+estimate must be at least the ghost count at the query. The task closes at
+depth 2. inv_estimate_cover reaches a response for the key after its eviction
+by another key and its reinstall behind the flagged bucket (the case of
+finding DD-1), with the estimate equal to the count.
 
 4.4 Single Ownership
 --------------------
@@ -481,8 +484,9 @@ beat and epoch numbers that never go back.
 ---------
 
 The CI tasks are listed in the following table. The times are wall-clock
-seconds of the formal stage of one ``.ci/run`` at ``FORMAL_JOBS=6``, with
-the mutants running beside it. The whole stage took 633 seconds.
+seconds of the formal stage of one ``.ci/run`` on a clean clone of 691cbcb at
+``FORMAL_JOBS=6``, with the mutants running beside it. The whole stage took
+633 seconds.
 
 ==================  ========  ==============  ======  =================================================
 Task                Engine    Mode, depth     Time    Checks

@@ -4,8 +4,8 @@
 # =============================================================================
 """Write rtl/tcpm/sre_tcpm_h3.vh, or the path given as the only argument.
 
-The columns are the draws of splitmix64 that the TCP Monitor Interface
-Specification, section 4.3, defines.
+The columns are the draws of splitmix64 that the Sunrise-ES TCP Monitor
+Interface Specification, section 4.3, defines.
 """
 
 import pathlib

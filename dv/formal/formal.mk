@@ -3,9 +3,9 @@
 # =============================================================================
 # Included from the top Makefile. make formal runs the CI set of proofs and
 # covers, FORMAL_JOBS at a time. make formal-deep runs the long bounded check
-# of the composed row sum and the older bounded core tasks, which stay out of
-# CI. Each task passes only when sby ends with PASS, so a failed, undecided or
-# timed-out proof fails the target.
+# of the composed row sum and the bounded core tasks from reset, which stay
+# out of CI. Each task passes only when sby ends with PASS, so a failed,
+# undecided or timed-out proof fails the target.
 
 SBY         ?= sby
 FORMAL_DIR  := $(BUILD)/formal

@@ -702,7 +702,8 @@ module sre_formal_inv #(
         return {1'b0, sum[MIN_W-1:0]};
       endfunction
 
-      // estimate of section 8.1, with vote+ zero when not found
+      // estimate of the Sunrise-ES Interface Specification, section 8.1, with
+      // vote+ zero when not found
       function automatic logic [TRUE_W-1:0] estimate_of(
           input logic found, input logic flag, input logic [VOTE_W-1:0] vote_plus,
           input logic [MIN_W-1:0] light_min, input logic bytes);
@@ -1009,7 +1010,7 @@ module sre_formal_inv #(
         end
       end
 
-      // the response beat of section 8.2
+      // response beat of the Sunrise-ES Interface Specification, section 8.2
       function automatic logic [`SRE_RSP_W-1:0] response_of(input expect_t entry,
                                                             input logic bytes);
         logic [`SRE_RSP_W-1:0] beat;

@@ -181,7 +181,8 @@ module tb_sre_ingress;
     logic [31:0]      light_index;
   } op_t;
 
-  // Key and filter of section 3.1, written from the table.
+  // Key and filter of the Sunrise-ES Interface Specification, section 3.1,
+  // written from its table.
   function automatic void record_key(input logic [315:0] beat, input logic [1:0] mode,
                                      output logic [KEY_W-1:0] key, output logic counted,
                                      output logic [15:0] length);
@@ -212,7 +213,8 @@ module tb_sre_ingress;
     endcase
   endfunction
 
-  // Section 7: bit j of an index is the parity of key AND column.
+  // Bit j of an index is the parity of key AND column (Sunrise-ES Interface
+  // Specification, section 7).
   function automatic logic [75:0] h3_bits(input logic [KEY_W-1:0] key,
                                           input logic [MATRIX_W-1:0] matrix);
     logic [75:0] bits;
