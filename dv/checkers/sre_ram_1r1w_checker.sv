@@ -101,8 +101,10 @@ module sre_ram_1r1w_checker #(
   c_collision :
   cover property (@(posedge clk) rd_en && wr_en && rd_addr == wr_addr);
 
-  // The first read that must return the new word
+  // The first read that must return the new word. The write must lie after
+  // the last reset edge, so a one-cycle reset cannot stand in for a hit.
   c_read_after_write :
-  cover property (@(posedge clk) rd_en && $past(wr_en) && rd_addr == $past(wr_addr));
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  !reset_history && rd_en && $past(wr_en) && rd_addr == $past(wr_addr));
 
 endmodule
