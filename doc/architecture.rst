@@ -339,20 +339,25 @@ synthesis.
 
 The block is assumed to get a top-level clock tree that brings the clock to
 the reference pins of all units within 10 ps of each other at BC. At WC the
-trees of the units deepen by different amounts, so the pins may drift apart
-by up to 70 ps. That figure is the gap between the units whose leaves
-deepen most and least from BC to WC, sre_export (121 ps) and sre_csr
-(54 ps) in their clock tree runs (design review finding UB-2), and it holds
-for a top-level tree whose own delay does not deepen. A tree of buffers
-deepens as well, which widens the drift (finding UB-10). The flow reads one SDC for both corners, so the
-port delays carry the BC alignment, and the layout check asks for the rest of
-the drift, 60 ps, as slack at WC on the paths that it reaches: the hold of
-every unit-to-unit output and the setup and hold of every block-named port.
+trees of the units deepen by different amounts, and the reference pins are
+assumed to drift apart by up to 70 ps. In the final unit layouts given in the
+README, the reference pin deepens from BC to WC by between 54.6 ps (sre_csr)
+and 109.9 ps (sre_export), so pins 10 ps apart at BC lie at most 65.3 ps
+apart at WC. The 70 ps holds only for a top-level tree whose own delay does
+not deepen from BC to WC. A tree of buffers deepens as well, which widens the
+drift (design review finding UB-10).
+
+The flow reads one SDC for both corners, so the port delays carry only the
+BC alignment. The layout check asks for the rest of the drift, 60 ps, as
+slack at WC on the paths that it reaches: the hold of every unit-to-unit
+output and the setup and hold of every block-named port.
 
 Ports named like the ports of the whole block (``rst_n``, ``irq``,
 ``s_axis_*``, ``m_axis_*``, ``s_axil_*`` and ``m_axi_*``) keep the budget of
 the block ports. Every other port carries a unit-to-unit net, and sre_top
-gives each such net the same port name in its source and its sink. The port
+gives each such net the same port name in its source and its sink, except
+the ``stamp_*`` outputs of sre_epoch, which sre_csr takes as ``active_*``.
+Neither name has a crossing exception. The port
 delays are listed in the following table, where the crossing time ``t`` and
 the period ``T`` are counted from the edge at the reference pin.
 

@@ -90,7 +90,7 @@ are listed in the following table.
        products of λ and vote+, so they do not cover this case.
    * - DR-7
      - A serial sweep needs two reads per heavy beat and eight per light beat,
-       so an export takes 32,800 cycles instead of about 8,200.
+       so an export takes about 32,800 cycles against the 20,000 planned.
      - Moderate
      - The sweep reads all sub-tables and both rows in parallel, clears behind
        the read, and the specification states the minimum epoch length.
@@ -150,7 +150,8 @@ table gives the outcome on the design as it stands.
 =========================
 
 The reference model raised the case below while it was written from the
-specification. The plan was changed as stated.
+specification. The plan was changed as stated. The finding is listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -171,13 +172,17 @@ specification. The plan was changed as stated.
      - An install is flagged when any of the key's buckets in a lower
        sub-table holds a set flag. Buckets never empty within an epoch, so
        the bucket a key was evicted from stays flagged.
-     - Test ``install_flag``, the directed reinstall case of the heavy unit
-       test at every distance, and the reference model self-test ``reinstall``
-       with its random runs, which check that no unsaturated flow falls
-       short. In ``make formal``, inv_estimate proves the estimate bound by
-       k-induction, inv_estimate_cover and heavy_cover reach the reinstall,
-       and core_reinstall compares every table word with the reference
-       through a reinstall after eviction.
+     - Test ``install_flag`` evicts one key at λ = 2, installs a fresh key
+       into an empty bucket of a higher sub-table than the flagged evictor,
+       and then queries every key against the reference model. The evicted
+       key does not return, so the reinstall itself is reached in the RTL
+       only by the directed reinstall case of the heavy unit test at every
+       distance and by the formal tasks. In ``make formal``, inv_estimate
+       proves the estimate bound by k-induction, inv_estimate_cover and
+       heavy_cover reach the reinstall, and core_reinstall compares every
+       table word with the reference through a reinstall after eviction.
+       The reference model self-test ``reinstall`` and its random runs check
+       that no unsaturated flow falls short in the model.
 
 4. Review of the Size Parameters and Register Changes
 =====================================================
@@ -291,8 +296,10 @@ wrongly. The findings are listed in the following table.
      - Every valid and ready output is gated with ``rst_n`` in the unit that
        drives it.
      - Assertion ``a_valid_low_in_reset`` and cover
-       ``c_reset_under_valid`` in the top checker, hit by
-       ``reset_mid_traffic`` and ``first_cycle``.
+       ``c_reset_under_valid`` in the top checker. Tests
+       ``reset_mid_traffic``, ``reset_held_valids`` and ``axil_first_cycle``
+       assert ``rst_n`` in an export burst right after a beat that is not
+       the last of its burst.
    * - RR-2
      - ``irq`` comes from a flop and rises one cycle after IRQ_PENDING,
        where the specification said it is high while IRQ_PENDING is set.
@@ -382,7 +389,7 @@ wrongly. The findings are listed in the following table.
        timing, failing setup paths in ``make synth``, an unknown heavy test
        name and test lists set from the environment could each pass.
      - Moderate
-     - Each now fails its target, and the test lists are fixed in the
+     - Each fails its target, and the test lists are fixed in the
        Makefile.
      - The targets named.
    * - RR-11
@@ -393,14 +400,14 @@ wrongly. The findings are listed in the following table.
      - Moderate
      - The ring reset is decoded in the cycle of the write, so both indices
        are zero from the next cycle.
-     - Test ``axil_ring_reset_read``, which fails on the old RTL.
+     - Test ``axil_ring_reset_read``.
    * - RR-12
      - In the first cycle of a reset ``m_axi_wlast`` could be high with
        ``m_axi_wvalid`` low, and the top checker checked only the valids and
        ``m_axi_bready`` in reset, not the readies.
      - Minor
      - ``m_axi_wlast`` is gated with ``rst_n`` like the valids.
-     - ``a_valid_low_in_reset`` now covers every ready, valid and
+     - ``a_valid_low_in_reset`` covers every ready, valid and
        ``m_axi_wlast``, and test ``reset_held_valids`` holds every input
        valid through a reset.
    * - RR-13
@@ -496,38 +503,26 @@ listed in the following table.
      - Top-level tests ``reset_recovery`` (model comparison) and
        ``traffic_reset_recovery`` (ground truth limited as stated).
 
-7. Review of the Matrix Port and the Unit Port Timing
-=====================================================
+7. Review of the Matrix Port
+============================
 
-Two changes to the plan of the sketch were reviewed together with the plan
-of the TCP monitor, from the requirements and the plans alone, by a reviewer
-who had no part in them. The changes hold both copies of the matrices in the
-hash unit behind a 32-bit register port and reference the port delays of
-each unit layout to the clock insertion delay of that unit. Neither change
-raised a finding. The port budget of that change did not compose across a
-unit boundary, and both the budget and the reference of the port delays
-were replaced (section 8). The LT stage and the W3 window entry of the light
-unit came later, from review finding RR-4, and have had no review of their
-own.
+Holding both copies of the H3 matrices in the hash unit behind a 32-bit
+register port (Sunrise-ES Microarchitecture, section 3.7) was reviewed
+together with the plan of the TCP monitor, from the requirements and the
+plans alone, by a reviewer who had no part in them, and raised no finding.
+The unit port budget is reviewed in section 8. The LT stage and the W3
+window entry of the light unit come from review finding RR-4 and have had no
+review of their own.
 
 8. Review of the Unit Port Budget
 =================================
 
-The port budget of the unit layouts was found not to compose, and its
-replacement, the crossing times of the Sunrise-ES Microarchitecture (section
-5), was reviewed by a reviewer who had no part in it and got the
+The crossing times of the unit port budget (Sunrise-ES Microarchitecture,
+section 5) were reviewed by a reviewer who had no part in them and got the
 requirements, the SDC, the flow configuration and the ports of every unit.
 The reviewer measured delays in OpenSTA and hold slack on a layout in
-progress.
-
-After this review the port delays of a unit layout were moved from a clock
-latency per unit, taken from the unit's least register leaf at BC, to the
-clock pin of a register leaf of the unit, whose arrival the timer takes at
-each corner (Sunrise-ES Microarchitecture, section 5). The flow reads one
-SDC for both corners, so the BC latency held every unit input at WC against
-a launch far earlier than any neighbour makes, and the hold repair of
-sre_export ran out of buffers. The findings are listed in the following
-table, with each fix as it now stands.
+progress. The findings are listed in the following table, with each fix as
+the design stands.
 
 .. list-table::
    :header-rows: 1
@@ -550,23 +545,19 @@ table, with each fix as it now stands.
      - Every unit-to-unit net crosses at one time in the cycle, which bounds
        the source and the sink for setup, and the source keeps its data at
        least as long as the sink assumes.
-     - ``make pnr`` of every unit, where sre_hash has no run
-       on this budget yet.
+     - ``make pnr`` of every unit.
    * - UB-2
      - The tree can align the earliest leaves of all units at one corner
        only. With the tree aligned at WC, csr's leaves sit 54 ps and export's
        121 ps deeper than their BC figures, so a csr output may reach export
        66 ps after the time export assumes.
      - Moderate
-     - The port delays of each unit follow its own leaves at each corner.
-       The top-level tree is assumed to bring the reference pins of all
-       units within 10 ps of each other at BC, and they may drift apart by
-       up to 70 ps at WC. A margin of 100 ps on each side of every crossing
-       covers the drift and the top-level wire for setup, and the layout
-       check asks for 60 ps of hold slack at WC on every unit-to-unit
-       output.
-     - ``make pnr`` of every unit, where sre_hash has no run
-       on this budget yet. No top-level tree is built.
+     - The port delays of each unit are counted from its own reference pin
+       at each corner. The crossing margins cover the drift of the
+       reference pins and the top-level wire for setup, and the layout check
+       asks for the rest of the drift as hold slack at WC on every
+       unit-to-unit output (Sunrise-ES Microarchitecture, section 5).
+     - ``make pnr`` of every unit. No top-level tree is built.
    * - UB-3
      - Source and sink meet at the boundary in the same instant, with no
        time for the top-level wire. A BUFx2 takes 110 ps into 150 um of wire
@@ -574,18 +565,18 @@ table, with each fix as it now stands.
      - Moderate
      - The same margin. The port load stays at one pin, so the driver is not
        sized for the wire.
-     - ``make pnr`` of every unit, where sre_hash has no run
-       on this budget yet.
+     - ``make pnr`` of every unit.
    * - UB-4
      - With a minimum input delay of zero against the BC latency, every sink
        pads its inputs at WC by the depth of its leaves below the BC figure.
        The light layout took 2,124 hold buffers, 340 of them on input nets.
      - Moderate
-     - No latency is taken from BC. The sink assumes no change before 40 ps
-       after the edge at its reference pin, and the source keeps its data
-       that long plus the 10 ps BC alignment after the edge at its own.
-     - ``make pnr`` of every unit, where sre_hash has no run
-       on this budget yet.
+     - No latency is taken from BC. At each corner the sink assumes no
+       change of its inputs until a fixed time after the edge at its
+       reference pin, and the source keeps its data that long plus the BC
+       alignment after the edge at its own (Sunrise-ES Microarchitecture,
+       section 5).
+     - ``make pnr`` of every unit.
    * - UB-5
      - The whole block times its ports from the ideal clock and a unit from
        its earliest leaf, so the two disagree on where a block port's budget
@@ -612,12 +603,13 @@ table, with each fix as it now stands.
      - The check includes it.
      - ``make pnr UNIT=sre_export``.
 
-The move of the port delays to a reference pin was reviewed by a reviewer
-who had no part in it and got the same material, the OpenSTA sources and a
-layout of sre_ingress in progress. The reviewer timed small two-corner
-netlists in OpenSTA to confirm that a reference pin is followed at each
-corner, for minimum and maximum delays, at inputs and outputs and through a
-written and reread SDC. The findings are listed in the following table.
+The counting of every port delay from a reference pin was reviewed by a
+reviewer who had no part in it and got the same material, the OpenSTA
+sources and a layout of sre_ingress in progress. The reviewer timed small
+two-corner netlists in OpenSTA to confirm that a reference pin is followed
+at each corner, for minimum and maximum delays, at inputs and outputs and
+through a written and reread SDC. The findings are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -634,11 +626,12 @@ written and reread SDC. The findings are listed in the following table.
        CTS of sre_ingress found 198 unit outputs short by up to 50 ps and
        stopped at the flow's buffer limit after 589 buffers.
      - Serious
-     - The SDC holds the reference pins within 10 ps at BC. The layout check
-       asks for the rest of the WC drift, 60 ps, as slack at WC, where the
-       slower cells give it.
-     - ``make pnr`` of every unit, whose layout check prints and bounds the
-       WC slack of the paths that the drift reaches.
+     - The source keeps its data beyond what the sink assumes only by the
+       BC alignment, which the top-level tree is assumed to give. The layout
+       check asks for the rest of the WC drift as slack at WC, where the
+       slower cells give it (Sunrise-ES Microarchitecture, section 5).
+     - ``make pnr`` of every unit. The layout check of each unit prints and
+       bounds the WC slack of the paths that the drift reaches.
    * - UB-9
      - The layout check read the reference pin of the SDC only up to its
        first bracket (``credits_reg[0``), so every unit would have failed
@@ -653,17 +646,20 @@ written and reread SDC. The findings are listed in the following table.
        the pins at BC deepens at WC too. Redone with those terms, the drift
        lies between -30 and +65 ps.
      - Moderate
-     - The reference pin arrival of every unit at both corners is listed
-       with its layout, and the known issues compare their spread with the
-       figure.
+     - The figure rests on the reference pins of the final unit layouts,
+       whose arrivals at both corners are listed with the layouts
+       (Sunrise-ES Microarchitecture, section 5). The known issues compare it
+       with the drift of a tree of buffers.
      - None that can fail, because no top-level tree is built.
    * - UB-11
      - A block port, ``rst_n`` among them, is counted from the reference
        pin of each unit, which may lie up to the drift away from another
        unit's, so no one edge of the block counts its budget.
      - Moderate
-     - The layout check asks for the drift as WC slack on setup and hold of
-       every block port. At BC the pins lie within the 10 ps alignment.
+     - The layout check asks for the WC drift less the BC alignment as
+       slack at WC on setup and hold of every block port. At BC the
+       reference pins are assumed to lie within the alignment (Sunrise-ES
+       Microarchitecture, section 5).
      - ``make pnr`` of every unit.
    * - UB-12
      - The hold requirements of source and sink overlap by exactly the BC

@@ -112,11 +112,12 @@ block through [sw/sre_regs.h](sw/sre_regs.h).
 - Every valid and ready output is low from the first cycle of a reset.
 
 The specification is the
-[TCP Monitor Interface Specification](doc/tcpm_interface.rst). The unit
-boundaries are in the
-[TCP Monitor Microarchitecture](doc/tcpm_architecture.rst), the review
-findings in section 6 of the [Sunrise-ES Design Review](doc/design_review.rst)
-and the test plan in the [TCP Monitor Test Plan](doc/tcpm_test_plan.rst).
+[Sunrise-ES TCP Monitor Interface Specification](doc/tcpm_interface.rst).
+The unit boundaries are in the
+[Sunrise-ES TCP Monitor Microarchitecture](doc/tcpm_architecture.rst), the
+review findings in section 6 of the
+[Sunrise-ES Design Review](doc/design_review.rst) and the test plan in the
+[Sunrise-ES TCP Monitor Test Plan](doc/tcpm_test_plan.rst).
 Software sees the block through [sw/sre_tcpm_regs.h](sw/sre_tcpm_regs.h).
 
 ## Repository
@@ -176,6 +177,10 @@ of which a CI stage uses. `make synth`,
 `make synth-tcpm`, `make pnr`, `make size-check`, `make gate-x` and
 `make gate-test` run outside CI.
 
+`make synth`, `make synth-tcpm`, `make pnr`, `make gate-x` and
+`make gate-test` need `FLOW_HOME` set to the `flow` folder of
+OpenROAD-flow-scripts.
+
 `make size-check` takes sre_top and each unit of the sketch with size
 parameters through Verilator lint, slang and the read_slang front end of the
 flow, without simulation, at the unsupported sizes that the unit's
@@ -219,9 +224,8 @@ figures of each trace are listed in the following table.
 
 The targets are an F1 of at least 0.98, an average relative error of at most
 0.5% and a cardinality within 3%. The tests check the second cardinality
-estimate against 3%. The zero counts alone miss the target on all three
-traces, which is listed in the known issues. `make accuracy` runs all three,
-and `make test` runs them too.
+estimate against 3%, and the first is listed in the known issues.
+`make accuracy` runs all three, and `make test` runs them too.
 
 `make coverage` reported 100% of the sketch RTL's line points (270 of 270)
 and of its branch points (496 of 496), against a threshold of 90% each, all
@@ -278,14 +282,14 @@ k-induction proves the following without bound:
 The heavy proof cuts the sums and eviction margins of its fetch stage and
 assumes their formulas, which five combinational tasks prove on the fetch
 logic, so it holds only together with them. The heavy maintenance port is
-idle in the new proofs, so the bounded task core_reinstall, which clears both
-banks from reset and then compares every table word with the reference,
-stays in the set. All 17 passed in 633 s at `FORMAL_JOBS=6` beside the
-mutants in the CI run above, heavy_prove being the longest. Each property
-also runs as concurrent assertions in the heavy, light and top checkers in
-every simulation. The test plan lists every task and what it leaves out.
-`make formal-deep` runs the older bounded core tasks and a bounded check of
-the composed row sum with the heavy half asserted.
+idle in the proofs from an arbitrary state, so the bounded task
+core_reinstall, which clears both banks from reset and then compares every
+table word with the reference, stays in the set. All 17 passed beside the
+mutants in the CI run above. Each property also runs as concurrent
+assertions in the heavy, light and top checkers in every simulation. The
+test plan lists every task and what it leaves out. `make formal-deep` runs
+the bounded core tasks from reset and a bounded check of the composed row
+sum with the heavy half asserted.
 
 ### Synthesis
 
@@ -317,17 +321,17 @@ each unit is listed in the following table.
 
 The path with the least slack is a single gate that drives the address
 pins of a column of heavy tiles with no buffering, which placement adds. The
-light tiles take their pins from registers, so no path of the light unit has
-less than 1.846 ns of slack. The longest path of real logic is the HF stage
-at 1.45 ns. Per unit, the hash unit takes 126,247 cells with both copies of
-the matrices (19,456 flops), the light unit 25,779 cells, and the export
-44,279 cells with its beat buffers in 24 tiles. sre_top holds no cells of its
-own.
+light tiles take their pins from registers, so the light unit has no such
+path. The longest path of real logic is the HF stage. Per unit, the light
+unit takes 25,779 cells and the export 44,279 cells with its beat buffers in
+24 tiles. sre_top holds no cells of its own. The hash unit, with both copies
+of the matrices (19,456 flops), took 126,247 cells in a run of `make synth`
+on commit a4a071d, whose `sre_hash.v` differs from that of this release only
+in comments.
 
-The synthesis run took 6 minutes and is not part of CI. It took the RTL of
-commit f78cbc7, which is the RTL of this release, as did the gate-level runs
-below. A rerun of `make synth` with the SDC of this release gave the same
-figures.
+The synthesis run took 6 minutes. It took the RTL of commit f78cbc7, which
+is the RTL of this release, as did the gate-level runs below. A rerun of
+`make synth` with the SDC of this release gave the same figures.
 
 ### Layout
 
@@ -336,28 +340,23 @@ ASAP7, from `syn/config.mk` and `syn/constraints.sdc`, at two sub-tables of
 128 buckets and 1,024 light counters. The whole block is 142,080 cells even
 at these sizes, far past the 60,000 cells after synthesis above which
 `make pnr` fails a unit without laying it out (`PNR_MAX_CELLS` in
-`syn/pnr.mk`), so no run takes sre_top. The tiles are placed as macros. A
-unit passes when every net is routed, the detailed router reports no
-violation, setup and hold slack are non-negative at the WC and BC corners,
-every port delay of the final SDC is counted from the reference pin
-described below, the paths that the WC drift of the reference pins reaches
-keep it as slack, and, for a unit that gates a ready or valid port with
-rst_n, the rst_n to port path is timed.
-`scripts/pnr_report.py` reads the flow's reports and fails on a missing
-report, section or line.
+`syn/pnr.mk`), so no run takes sre_top. The tiles are placed as macros.
 
-A unit laid out alone stands in for its neighbours at its ports, as section
-5 of the [Sunrise-ES Microarchitecture](doc/architecture.rst) describes.
-Every port delay of a unit layout is counted from the clock arrival at one
-of its register leaves (the reference pin), which the timer takes from the
-unit's clock tree at each corner. Ports named like the ports of the block
-keep the block budget, and every unit-to-unit net crosses the boundary at a
-fixed time in the cycle with a margin of 100 ps on each side. The SDC holds
-the reference pins of all units within 10 ps at BC. At WC they may drift
-apart by up to 70 ps, and the layout check asks for the remaining 60 ps as
-WC slack on the hold of every unit output and on setup and hold of every
-block port. A path that meets timing in both of its unit layouts thus meets
-it in the block, under the assumptions listed in the known issues.
+A unit laid out alone stands in for its neighbours at its ports. Its port
+delays are counted from the clock pin of one of its register leaves (the
+reference pin) at each corner, with the budget and the assumptions about the
+top-level clock tree that section 5 of the
+[Sunrise-ES Microarchitecture](doc/architecture.rst) gives.
+
+A unit passes when every net is routed, the detailed router reports no
+violation, setup and hold slack are non-negative at the WC and BC corners,
+every port delay of the final SDC is counted from the reference pin, the
+paths that the WC drift of the reference pins reaches have the WC slack that
+section 5 asks for, and, for a unit that gates a ready or valid port with
+rst_n, the rst_n to port path is timed. A path that meets timing in both of
+its unit layouts thus meets it in the block, under the assumptions listed in
+the known issues. `scripts/pnr_report.py` reads the flow's reports and fails
+on a missing or unreadable report, section or line.
 
 The reference pin arrival, the range of the register leaves and the least
 of the WC drift slacks of each final layout are listed in the following
@@ -372,14 +371,18 @@ table (ps).
 | sre_light | 195.4 / 111.3 | 192.2 to 226.1 | 108.7 to 132.8 | 87.3 (unit output hold) |
 | sre_heavy | 264.8 / 159.0 | 255.4 to 306.1 | 153.0 to 187.9 | 86.8 (unit output hold) |
 | sre_export | 281.5 / 171.6 | 268.6 to 317.3 | 162.4 to 199.5 | 88.1 (unit output hold) |
+| sre_hash | 268.1 / 160.5 | 253.8 to 293.3 | 150.5 to 176.4 | 73.5 (unit output hold) |
 
 `syn/config.mk` repairs hold to 20 ps of slack, because the detailed routes
 after the last repair are never repaired. The layout results are listed in
 the following table (slack in ns). Every run took the RTL, flow
-configuration and port delays of commit 99f097c and the layout check of
-e8bc23f, which keeps the settings of `syn/port_budget.tcl` global and
-changes nothing else. Later commits change only the documents and this
-file.
+configuration and port delays of this release. The runs on 99f097c were
+checked by the layout check of e8bc23f, before `scripts/pnr_report.py` also
+failed on a duplicate or unknown line, a negative slack printed as -0.00, a
+worst slack of a corner with nothing timed, or a port without its own
+minimum and maximum delays. Their reports were not kept, so they have not
+been checked again. The run of sre_hash on 1990420 passed the check of this
+release.
 
 | Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | Hold buffers | DRC | rst_n to port slack WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -390,19 +393,17 @@ file.
 | sre_light | 99f097c | 13,541 | 4 | 89.2 x 89.2 | 0.201 / 0.743 | 0.022 / 0.015 | 1,430 | 0 |  | pass |
 | sre_heavy | 99f097c | 23,882 | 16 | 141.1 x 141.1 | 0.400 / 0.823 | 0.014 / 0.017 | 730 | 0 |  | pass |
 | sre_export | 99f097c | 37,590 | 16 | 157.4 x 157.4 | 0.264 / 0.387 | 0.063 / 0.018 | 1,298 | 0 | 1.194 / 1.362 | pass |
-
-sre_hash has no layout with the SDC of this release (see the known issues).
+| sre_hash | 1990420 | 55,486 | 0 | 142.8 x 142.8 | 0.149 / 0.635 | 0.029 / 0.009 | 120 | 0 |  | pass |
 
 ### Gate level
 
-`make gate-x` synthesizes sre_top at the layout sizes with the flow
-(142,080 cells with 36 tiles), starts the netlist from X in Icarus, and
-checks that every valid, ready, response and interrupt output (15 outputs)
-is known in the last reset cycle and the 4,000 cycles after it. It passed.
+`make gate-x` synthesizes sre_top at the layout sizes with the flow (36
+tiles), starts the netlist from X in Icarus, and checks that every valid,
+ready, response and interrupt output (15 outputs) is known in the last reset
+cycle and the 4,000 cycles after it. It passed.
 `make gate-test` runs the top-level test `small_smoke` on the same netlist in
 Verilator, against the reference model. It passed with 400 records, 40
-queries and two exported epochs, each compared with the model. Neither
-target is part of CI.
+queries and two exported epochs, each compared with the model.
 
 ## Measured results of the TCP monitor
 
@@ -487,92 +488,74 @@ path of each unit is listed in the following table.
 
 The connection decision loop, selection and serial compares only, arrives
 with 1.819 ns of slack. Every RAM write pin of both tables is driven from a
-flop. The run took about two minutes and is not part of CI.
-
-Formal proofs and layout of the monitor are not done yet.
+flop. The run took about two minutes.
 
 ## Known issues
 
 Each item below is a gap, a missed target or a weakness of the design as it
 stands, with its reason.
 
-- Every unit is laid out alone at the reduced layout sizes, and no run takes
-  the whole block, because sre_top is 142,080 cells at those sizes, past the
-  60,000 cells that `make pnr` takes. The timing between units rests on the
-  assumptions of section 5 of the Sunrise-ES Microarchitecture: a top-level
-  clock tree that brings the reference pins of all units within 10 ps of
-  each other at BC and within 70 ps at WC, and a top-level wire between two
-  units that fits in the crossing margins beside that drift. Nothing of the
-  top level has been built or timed, and the port load of a unit output is
-  one pin, so no driver is sized for that wire.
-- The 70 ps WC drift holds for a top-level tree whose own delay does not
-  deepen from BC to WC. A tree of buffers deepens about twice, as the
-  reference pins of the small units do (2.01 times in sre_ingress). Balanced
-  at BC, such a tree would put the reference pins of sre_export and
-  sre_ingress 62 ps apart at WC, and with the 10 ps BC alignment scaled the
-  same way, up to 82 ps (design review finding UB-10). The layouts keep more
-  than the check asks. The least WC drift slack of any unit, 73.2 ps on a
-  unit output of sre_epoch, covers a drift of 83 ps. No top-level tree has
-  been built to settle the figure.
-- sre_hash has not been laid out with the SDC of this release, so the paths
-  into and out of it are not signed off. Its last passing layout, on the
-  previous port budget, took 1.6 hours and 19.8 GB in detailed routing,
-  which leaves no room beside another large layout on this machine.
+- No layout takes the whole block, for the reason given in the Layout
+  section. The timing between units rests on the assumptions about the
+  top-level clock tree and wires in section 5 of the Sunrise-ES
+  Microarchitecture. Nothing of the top level has been built or timed, and
+  the port load of a unit output is one pin, so no driver is sized for the
+  top-level wire.
+- The WC drift allowed by section 5 of the Sunrise-ES Microarchitecture may
+  be too small for a top-level tree of buffers, whose own delay deepens from
+  BC to WC (design review finding UB-10). Such a tree deepens about twice,
+  as the reference pins of the small units do (2.01 times in sre_ingress).
+  Taking the reference pin arrivals of the Layout section and doubling at WC
+  the delay that the tree adds to balance them at BC, the reference pins of
+  sre_ingress and sre_export would lie 62 ps apart at WC, and up to 82 ps
+  apart with the BC alignment doubled the same way. The least WC drift slack
+  of the final layouts (sre_epoch) covers a drift of 83 ps. No top-level
+  tree has been built to settle the figure.
 - Cardinality from the exported zero counts alone misses the 3% target on
-  all three traces (3.6%, 4.6% and 8.3% low). The accuracy tests check linear
-  counting plus the unflagged heavy entries, which is within 0.8%.
+  all three accuracy traces, for the reason given with the accuracy table.
 - The tile address and enable pins of the heavy RAMs are driven through the
   maintenance mux and the tile-row decode with no register at the tile
-  boundary, with 0.222 ns of slack at full size before placement. They have
-  been timed with wires only at the reduced layout size, where a RAM holds
-  one tile row instead of 16 (review finding RR-4). The light RAMs, 64 tile
-  rows each at full size, now drive their tile pins from registers, at the
-  cost of one cycle of light latency and one more window entry. A layout of
-  sre_light alone at full size (65,536 counters, 256 tiles, 24,050 cells
-  after synthesis) was tried twice, before the tile pins were registered and
-  with the port budget referenced to an ideal clock, and did not reach
-  detailed routing. At the 40% utilization of `syn/config.mk` detailed
-  placement failed (DPL-0036). The second run overrode `syn/config.mk` with
-  25% utilization and a 4 um macro halo. It passed placement and clock tree
-  synthesis but did not finish global routing, where congestion was still
-  being worked off. No full-size layout of the light part has been run
-  since.
-- The hash unit takes 126,247 of the block's 278,872 cells in `make synth`,
-  with 19,456 matrix flops. The ASAP7 library has no flop with an enable or
-  a synchronous reset, so each matrix bit also takes a multiplexer and a
-  gate, by count some 39,000 cells. Clock gates on the shadow words and on
-  the active copy would remove most of them, but they are a change of the
-  plan and have not been made.
-- CI took 1,975 s on six cores, against an aim of half an hour. The
-  mutants took 1,388 s of it, and the seven mutants of the matrix port, the
-  CSR unit's matrix range and the RAM wrapper each rebuild a unit testbench.
+  boundary, and form the path with the least slack in `make synth`. They
+  have been timed with wires only at the reduced layout size, where a RAM
+  holds one tile row instead of 16 (review finding RR-4).
+- No layout of sre_light at full size (65,536 counters, 256 tiles) has been
+  run with the registered tile pins. With unregistered tile pins, detailed
+  placement failed at the 40% utilization of `syn/config.mk` (DPL-0036), and
+  global routing did not finish at 25% utilization with a 4 um macro halo.
+- Each matrix flop of the hash unit also takes a multiplexer and a gate in
+  synthesis, some 39,000 cells by count, because the ASAP7 library has no
+  flop with an enable or a synchronous reset. Clock gates on the shadow words
+  and on the active copy would remove most of them, but they would change
+  the microarchitecture and have not been made.
+- CI on six cores takes longer than the aim of half an hour, as the times in
+  Building and testing show. The mutants take most of it, and the seven
+  mutants of the matrix port, the CSR unit's matrix range and the RAM
+  wrapper each rebuild a unit testbench.
 - The composed row sum closes without bound only with the heavy half taken
   as proved by heavy_prove. With the heavy half asserted as well it is a
-  bounded check from reset, to depth 20 (`make formal-deep`, 1,108 s). The
-  proofs leave out the heavy maintenance port, which only the bounded core
-  tasks exercise from reset, a reset in mid-traffic, and every size other
-  than 2/4/64.
-- The monitor has no gate-level check yet.
+  bounded check from reset, to depth 20 (`make formal-deep`). The proofs
+  leave out the heavy maintenance port, which only the bounded core tasks
+  exercise from reset, a reset in mid-traffic, and every size other than
+  2/4/64.
 - The high word of a 48-bit counter never moves in a top-level test of
   either block, because no test reaches 2^32 events. In the sketch the latch
   is checked only with a preset counter in the epoch unit test. In the
   monitor it is asserted by the CSR checker but only ever seen at zero.
 - The sketch's scoreboard takes three things from the design, within the
-  bounds of the specification: the commit cycle of a waiting swap, the epoch of a
-  record or query taken in the two cycles before a commit, and the side of
-  the load on which a shadow write lands in the two cycles before a waiting
-  swap. Commits that the testbench drives during bring-up are not timed.
-- The TCP monitor has no formal proofs and no layout yet. Ordering, single
-  use of an entry or a slot and the forwarding of both tables are checked
-  only in simulation, where the checkers of the connection table and the
-  tracker compare every view with a sequential copy of the table.
+  bounds of the specification, and section 2 of the Sunrise-ES Test Plan
+  lists them. Commits that the testbench drives during bring-up are not
+  timed.
+- The TCP monitor has no formal proofs, no layout and no gate-level check
+  yet. Ordering, single use of an entry or a slot and the forwarding of both
+  tables are checked only in simulation, where the checkers of the
+  connection table and the tracker compare every view with a sequential copy
+  of the table.
 - The monitor's tests read its counters only after the traffic has drained,
   so the rule that a read includes every record accepted at least 16 cycles
   before it is asserted but never met with records in flight. Ages across
   the 41-bit wrap of the stored times are reached only in the connection
   table and tracker unit tests, and the AXI4-Lite master of the monitor's
   testbench delays its valids and response readies by at most three cycles.
-- The monitor's initialization clears one word of each table per cycle and
-  takes `max(CONN_ENTRIES, TRACK_SLOTS)` cycles (4,096 at the default size)
+- The monitor's initialization clears one word of each table per cycle
   rather than clearing all tiles in parallel, because the RAM wrapper has no
   broadcast write and adding one would change every RAM of the sketch.
