@@ -163,19 +163,15 @@ multiply driven net. `make formal` runs the SymbiYosys proofs of the sketch.
 `make mutants-ci` applies each mutant of `dv/mutants/mutants.tsv` to a copy of
 the tree and runs its test there. `.ci/run` installs what it needs, runs lint,
 elab, test, coverage, formal and the mutants, and prints the time of each
-stage. On a clean clone of 0e534df with an empty HOME and six cores
+stage. On a clean clone of 11dfebb with an empty HOME and six cores
 (`taskset -c 0-5`), so that `.ci/run` ran the tests at `-j 6` and the
-proofs at `FORMAL_JOBS=6`, it passed in 1,975 s with both blocks: lint
-17 s, elab 9 s, test 560 s, coverage 1 s and the mutants 1,388 s
+proofs at `FORMAL_JOBS=6`, it passed in 2,341 s with both blocks: lint
+26 s, elab 13 s, test 746 s, coverage 2 s and the mutants 1,554 s
 (69 mutants and the equivalence proof of M56), with the formal tasks
-(390 s) running beside the mutants. Layout runs of the units held the other
-two cores of the machine during that run. A rerun on a clean clone of
-235791e, the last commit before the port budget of the layouts changed,
-passed in 4,569 s while layout runs shared all eight cores. Later commits
-change only the SDC, the layout scripts, the documents and this file, none
-of which a CI stage uses. `make synth`,
-`make synth-tcpm`, `make pnr`, `make size-check`, `make gate-x` and
-`make gate-test` run outside CI.
+(455 s) running beside the mutants. Layout runs of the units shared the
+machine during that run. Later commits change only this file.
+`make synth`, `make synth-tcpm`, `make pnr`, `make size-check`,
+`make gate-x` and `make gate-test` run outside CI.
 
 `make synth`, `make synth-tcpm`, `make pnr`, `make gate-x` and
 `make gate-test` need `FLOW_HOME` set to the `flow` folder of
