@@ -371,24 +371,21 @@ table (ps).
 
 `syn/config.mk` repairs hold to 20 ps of slack, because the detailed routes
 after the last repair are never repaired. The layout results are listed in
-the following table (slack in ns). Every run took the RTL, flow
-configuration and port delays of this release. The runs on 99f097c were
-checked by the layout check of e8bc23f, before `scripts/pnr_report.py` also
-failed on a duplicate or unknown line, a negative slack printed as -0.00, a
-worst slack of a corner with nothing timed, or a port without its own
-minimum and maximum delays. Their reports were not kept, so they have not
-been checked again. The run of sre_hash on 1990420 passed the check of this
-release.
+the following table (slack in ns). Seven units ran on commit f1369aa and
+sre_hash on 1990420, whose RTL, flow configuration and port delays are the
+same. The reports of sre_hash were checked afterwards with the layout check
+of f1369aa, called as `make pnr` calls it. Later commits change only the
+documents.
 
 | Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | Hold buffers | DRC | rst_n to port slack WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| sre_ingress | 99f097c | 2,845 | 0 | 34.6 x 34.6 | 0.476 / 0.592 | 0.032 / 0.026 | 197 | 0 | 1.319 / 1.457 | pass |
-| sre_query | 99f097c | 2,939 | 0 | 34.2 x 34.2 | 0.327 / 0.622 | 0.088 / 0.036 | 0 | 0 | 1.439 / 1.506 | pass |
-| sre_epoch | 99f097c | 3,815 | 0 | 38.6 x 38.6 | 0.330 / 0.422 | 0.073 / 0.018 | 160 | 0 |  | pass |
-| sre_csr | 99f097c | 6,374 | 0 | 50.3 x 50.3 | 0.138 / 0.335 | 0.056 / 0.018 | 120 | 0 | 1.292 / 1.436 | pass |
-| sre_light | 99f097c | 13,541 | 4 | 89.2 x 89.2 | 0.201 / 0.743 | 0.022 / 0.015 | 1,430 | 0 |  | pass |
-| sre_heavy | 99f097c | 23,882 | 16 | 141.1 x 141.1 | 0.400 / 0.823 | 0.014 / 0.017 | 730 | 0 |  | pass |
-| sre_export | 99f097c | 37,590 | 16 | 157.4 x 157.4 | 0.264 / 0.387 | 0.063 / 0.018 | 1,298 | 0 | 1.194 / 1.362 | pass |
+| sre_ingress | f1369aa | 2,845 | 0 | 34.6 x 34.6 | 0.476 / 0.592 | 0.032 / 0.026 | 197 | 0 | 1.319 / 1.457 | pass |
+| sre_query | f1369aa | 2,939 | 0 | 34.2 x 34.2 | 0.327 / 0.622 | 0.088 / 0.036 | 0 | 0 | 1.439 / 1.506 | pass |
+| sre_epoch | f1369aa | 3,815 | 0 | 38.6 x 38.6 | 0.330 / 0.422 | 0.073 / 0.018 | 160 | 0 |  | pass |
+| sre_csr | f1369aa | 6,374 | 0 | 50.3 x 50.3 | 0.138 / 0.335 | 0.056 / 0.018 | 120 | 0 | 1.292 / 1.436 | pass |
+| sre_light | f1369aa | 13,541 | 4 | 89.2 x 89.2 | 0.201 / 0.743 | 0.022 / 0.015 | 1,430 | 0 |  | pass |
+| sre_heavy | f1369aa | 23,882 | 16 | 141.1 x 141.1 | 0.400 / 0.823 | 0.014 / 0.017 | 730 | 0 |  | pass |
+| sre_export | f1369aa | 37,590 | 16 | 157.4 x 157.4 | 0.264 / 0.387 | 0.063 / 0.018 | 1,298 | 0 | 1.194 / 1.362 | pass |
 | sre_hash | 1990420 | 55,486 | 0 | 142.8 x 142.8 | 0.149 / 0.635 | 0.029 / 0.009 | 120 | 0 |  | pass |
 
 ### Gate level
