@@ -365,37 +365,31 @@ def port_name(text):
 
 def netlist_ports(work, design):
     path = work / "results" / PLATFORM_PATH / "6_final.v"
-    if not path.is_file():
-        raise ReportError(f"report {path} is missing")
     header = None
     names = None
     ports = {}
-    try:
-        with path.open(errors="replace") as netlist:
-            for number, line in enumerate(netlist, 1):
-                if header is None:
-                    if re.match(rf"module{GAP}{re.escape(design)}[ \t]*\(", line):
-                        header = line.split("(", 1)[1]
-                        if ");" in header:
-                            names = header
-                    continue
-                if names is None:
-                    header += line
-                    if ");" in line:
-                        names = header
-                    continue
-                if not line.strip():
-                    break
-                found = re.fullmatch(r"[ \t]*(input|output|inout)(?:[ \t]+\[(\d+):(\d+)\])?"
-                                     r"[ \t]+(\S+)[ \t]*;[ \t]*", line.rstrip("\r\n"))
-                name = port_name(found.group(4)) if found else None
-                if name is None or found.group(1) == "inout" or name in ports:
-                    raise unreadable(path, number, line)
-                ports[name] = found.groups()[:3]
-            else:
-                raise ReportError(f"{path} has no port declarations of module {design}")
-    except OSError as error:
-        raise ReportError(f"report {path} cannot be read: {error.strerror}") from None
+    for number, line in enumerate(read(path).splitlines(), 1):
+        if header is None:
+            if re.match(rf"module{GAP}{re.escape(design)}[ \t]*\(", line):
+                header = line.split("(", 1)[1]
+                if ");" in header:
+                    names = header
+            continue
+        if names is None:
+            header += "\n" + line
+            if ");" in line:
+                names = header
+            continue
+        if not line.strip():
+            break
+        found = re.fullmatch(r"[ \t]*(input|output|inout)(?:[ \t]+\[(\d+):(\d+)\])?"
+                             r"[ \t]+(\S+)[ \t]*;[ \t]*", line)
+        name = port_name(found.group(4)) if found else None
+        if name is None or found.group(1) == "inout" or name in ports:
+            raise unreadable(path, number, line)
+        ports[name] = found.groups()[:3]
+    else:
+        raise ReportError(f"{path} has no port declarations of module {design}")
 
     listed, rest = names.split(");", 1)
     listed = [port_name(text.strip()) for text in listed.split(",") if text.strip()]

@@ -274,9 +274,9 @@ class sre_tcpm_tb_tests_periphery extends sre_tcpm_tb_tests;
   // during a register write, three during initialization, each in the one
   // that the reset before it started (mid-way, in its last cycle and in the
   // cycle in which tready would rise) with a record waiting on the port, and
-  // one with the event FIFO full behind a stalled sink. A register is read in cycle 0 after
-  // each reset, and the traffic after each phase is checked against the
-  // model, event by event and by the counters.
+  // one with the event FIFO full behind a stalled sink. A register is read
+  // in cycle 0 after each reset, and the traffic after each phase is checked
+  // against the model, event by event and by the counters.
   task reset_one_cycle();
     sre_tcpm_tb_mix_source        mix;
     sre_tcpm_tb_conn_t            conn;
