@@ -169,7 +169,8 @@ proofs at `FORMAL_JOBS=6`, it passed in 2,341 s with both blocks: lint
 26 s, elab 13 s, test 746 s, coverage 2 s and the mutants 1,554 s
 (69 mutants and the equivalence proof of M56), with the formal tasks
 (455 s) running beside the mutants. Layout runs of the units shared the
-machine during that run. Later commits change only this file.
+machine during that run. Later commits change only this file, one comment
+of a monitor test and the way the layout check reads the final netlist.
 `make synth`, `make synth-tcpm`, `make pnr`, `make size-check`,
 `make gate-x` and `make gate-test` run outside CI.
 
@@ -375,7 +376,8 @@ the following table (slack in ns). Seven units ran on commit f1369aa and
 sre_hash on 1990420, whose RTL, flow configuration and port delays are the
 same. The reports of sre_hash were checked afterwards with the layout check
 of f1369aa, called as `make pnr` calls it. Later commits change only the
-documents.
+documents and the way the layout check reads the final netlist, which gives
+the same verdict on the reports of sre_hash.
 
 | Unit | Commit | Cells | Tiles | Die (um) | Setup WNS WC / BC | Hold WNS WC / BC | Hold buffers | DRC | rst_n to port slack WC / BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
